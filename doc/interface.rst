@@ -1,0 +1,653 @@
+Interface specification
+=======================
+
+Aylsham-LSD reads received resource elements (REs) and channel estimates
+from shared memory over an AXI4 master port, detects them, and writes 8-bit
+log-likelihood ratios (LLRs) and a completion record per job back to memory.
+Software drives it through an AXI4-Lite register space that holds a 64-entry
+job ring. This document specifies everything that can be seen at the ports
+and registers. The arithmetic that turns inputs into LLRs is specified in
+``numerics.rst``.
+
+Builds
+------
+
+The block is one module, ``aly_top``, configured by parameters. Two builds
+are shipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+     - meaning
+   * - ``NUM_LAYERS``
+     - 4
+     - 2
+     - most layers in a job (L max)
+   * - ``NUM_ANTENNAS``
+     - 8
+     - 4
+     - receive antennas (R)
+   * - ``NUM_ENGINES``
+     - 2
+     - 1
+     - K-best engines
+   * - ``KBEST_MAX``
+     - 16
+     - 8
+     - largest list size K
+   * - ``PRB_LIMIT``
+     - 273
+     - 106
+     - largest allocation in physical resource blocks
+   * - ``DFTS_EN``
+     - 1
+     - 0
+     - DFT-spread jobs supported
+
+The BUILD register reports these values.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 333 MHz nominal
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low reset, asserted asynchronously, released through an internal synchronizer
+   * - ``test_en``
+     - in
+     - 1
+     - forces every internal clock gate open (scan and gate-level tests); tie low in mission mode
+   * - ``irq_done``
+     - out
+     - 1
+     - level interrupt, OR of the enabled DONE and ABORT_DONE status bits
+   * - ``irq_error``
+     - out
+     - 1
+     - level interrupt, OR of the enabled ERROR, RING_ERROR and COMP_ERROR status bits
+   * - ``s_axil_*``
+     - slave
+     - 12-bit address, 32-bit data
+     - AXI4-Lite register port (AW, W, B, AR, R channels with PROT)
+   * - ``m_axi_*``
+     - master
+     - 32-bit address, 256-bit data, 4-bit ID
+     - AXI4 memory port (AW, W, B, AR, R channels)
+
+All outputs are driven from flops or from constants. All AXI signal names
+follow the AXI specification with the prefix of their interface, for example
+``m_axi_arvalid`` and ``s_axil_wstrb``.
+
+Reset
+-----
+
+``rst_n`` is the AXI interface reset (ARESETn) of both the register port and
+the memory port. The interconnect must reset its side of both interfaces
+together with the block, so no transaction survives a reset on either port.
+While ``rst_n`` is low, and until the first rising edge of ``clk`` after the
+internal synchronizer releases, every VALID and READY output of both
+interfaces is low, ``irq_done`` and ``irq_error`` are low, and no transfer
+is accepted.
+
+The synchronizer releases the internal reset on the second rising edge of
+``clk`` after ``rst_n`` rises. The first AXI4-Lite handshake can complete on
+the third rising edge after ``rst_n`` rises. A request presented earlier is
+held by the master until the ready output rises, as AXI requires.
+
+Reset returns every register to its reset value, empties the ring (head and
+tail zero), invalidates every job context, clears the completion indices and
+the input credit, and lowers both interrupts. Memory contents are not
+touched. The block has one clock domain, so no part of it can be reset
+alone. Abort is the way to stop traffic without a reset.
+
+Register map
+------------
+
+Every register is 32 bits wide and word aligned. Writes must strobe all four
+bytes. A write with any other strobe pattern changes nothing and is answered
+with SLVERR. Accesses to unmapped addresses are answered with SLVERR, and
+reads of them return zero. Bits not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ID
+     - RO
+     - 0x414C_5944
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [2:0] NUM_LAYERS, [7:4] NUM_ANTENNAS, [9:8] NUM_ENGINES, [12] DFTS_EN, [13] K = 16 supported, [31:16] PRB_LIMIT
+   * - 0x008
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - [31:16] major, [15:0] minor
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE: jobs start only while set. [1] ABORT: write 1 to start an abort, reads 0
+   * - 0x014
+     - STATUS
+     - RO
+     - 0x4
+     - [0] BUSY: a job context is in use. [1] ABORTING. [2] RING_EMPTY. [3] RING_FULL. [15:8] context in use, one bit per context
+   * - 0x020
+     - RING_HEAD
+     - RO
+     - 0
+     - [6:0] next ring entry the block takes
+   * - 0x024
+     - RING_TAIL
+     - RW
+     - 0
+     - [6:0] doorbell: one past the last entry software has written
+   * - 0x028
+     - COMP_BASE
+     - RW
+     - 0
+     - [31:5] base address of the completion ring, 32-byte aligned; [4:0] read as zero
+   * - 0x02C
+     - COMP_WR
+     - RO
+     - 0
+     - [6:0] completion records written and acknowledged
+   * - 0x030
+     - COMP_RD
+     - RW
+     - 0
+     - [6:0] completion records consumed by software
+   * - 0x034
+     - INPUT_CREDIT
+     - RW
+     - 0
+     - [19:0] RE records available to paced jobs; a write adds its value, a read returns the current credit
+   * - 0x038
+     - JOB_SEQ
+     - RO
+     - 0
+     - sequence number that the next job taken from the ring gets
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] DONE, [1] ERROR, [2] ABORT_DONE, [3] RING_ERROR, [4] COMP_ERROR
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x048
+     - ERROR_INFO
+     - RO
+     - 0
+     - last record with a status other than OK: [2:0] status, [15:8] field code, [21:16] ring slot
+   * - 0x050
+     - NOISE_FLOOR
+     - RW
+     - 0x00E2_0001
+     - [15:0] mantissa, [23:16] exponent (two's complement); smallest noise variance used
+   * - 0x054
+     - LLR_CLIP
+     - RW
+     - 0x7F
+     - [6:0] LLR magnitude given where no list entry has the other bit value
+   * - 0x060
+     - PM_CTRL
+     - RW
+     - 0x12
+     - [1:0] ENGINE_MODE (0 load-driven, 1 one engine, 2 all engines), [4] GATE_EN: clock gates may close
+   * - 0x064
+     - PM_IDLE
+     - RW
+     - 16
+     - [15:0] idle cycles before a unit's clock gate closes
+   * - 0x068
+     - PM_THRESH
+     - RW
+     - 0x0040_0010
+     - [15:0] low and [31:16] high load threshold in units of 64 queued REs
+   * - 0x06C
+     - PM_STATUS
+     - RO
+     - 0
+     - [9:0] clock gate open, one bit per unit, [17:16] engines active, [20] quiesce in progress
+   * - 0x800 to 0xFFC
+     - RING
+     - RW
+     - undefined
+     - 64 descriptors of 8 words; word w of entry e is at 0x800 + 32 e + 4 w
+
+The unit order of PM_STATUS[9:0] is: aly_rd, aly_mmse, aly_qr, aly_lin,
+engine 0, engine 1, aly_llr, aly_wr, aly_idft, aly_white. Bits of units that
+the build does not have read as zero.
+
+The ring is held in RAM, so its reset value is undefined and a ring word must
+be written before it is read.
+
+Job ring
+--------
+
+The ring holds 64 descriptors. RING_HEAD and RING_TAIL are 7-bit counters
+modulo 128, and the entry index is their low six bits. The ring is empty when
+head equals tail and full when they differ by 64.
+
+To queue jobs, you write one or more descriptors at the entries from the
+tail onward and then write RING_TAIL with the new tail. A tail write is
+accepted only if it moves the tail forward by at most the free space, that
+is, if (new − head) mod 128 ≤ 64 and (new − head) mod 128 ≥ (old − head) mod
+128. Any other tail write changes nothing and sets RING_ERROR.
+
+A job starts when all of the following hold: ENABLE is set, no abort is in
+progress, the ring is not empty, a job context is free, and fewer than 64
+completion slots are taken (see below). The block then copies the head
+descriptor into a context and advances RING_HEAD by one. From that cycle the
+entry belongs to software again. At most one job starts every 8 cycles, and
+at most 8 jobs are in flight.
+
+Each job taken from the ring gets the sequence number in JOB_SEQ, which then
+increments. Sequence numbers start at zero after reset and wrap at 2^32.
+
+Descriptor
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - description
+   * - 0
+     - [0]
+     - MODE
+     - 0 CP-OFDM, 1 DFT-spread
+   * - 0
+     - [1]
+     - LINEAR
+     - 1 detects with the linear MMSE demapper instead of K-best
+   * - 0
+     - [2]
+     - SEED
+     - 1 seeds the linear decision into the K-best list
+   * - 0
+     - [3]
+     - TWO_CW
+     - 1 two codewords (needs two or more layers)
+   * - 0
+     - [4]
+     - PACED
+     - 1 RE reads wait for input credit
+   * - 0
+     - [10:8]
+     - LAYERS
+     - layers, 1 to NUM_LAYERS
+   * - 0
+     - [13:12]
+     - KBEST
+     - 0 K = 4, 1 K = 8, 2 K = 16
+   * - 0
+     - [15:14]
+     - GRAN
+     - subcarriers per channel matrix: 0 two, 1 four, 2 six, 3 twelve
+   * - 0
+     - [17:16]
+     - MOD0
+     - modulation of codeword 0: 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+   * - 0
+     - [19:18]
+     - MOD1
+     - modulation of codeword 1, same encoding
+   * - 0
+     - [31:24]
+     - LLR_SCALE
+     - unsigned, 4 fraction bits (0x10 is 1.0)
+   * - 1
+     - [8:0]
+     - PRB
+     - allocation in resource blocks, 1 to PRB_LIMIT; M = 12 PRB subcarriers
+   * - 1
+     - [15:12]
+     - SYMBOLS
+     - OFDM symbols in the job, 1 to 14
+   * - 1
+     - [31:16]
+     - TAG
+     - software tag, copied to the completion record
+   * - 2
+     - [31:0]
+     - RE_BASE
+     - address of symbol 0's RE block
+   * - 3
+     - [31:0]
+     - RE_STRIDE
+     - bytes from one symbol's RE block to the next
+   * - 4
+     - [31:0]
+     - CH_BASE
+     - address of symbol 0's channel block
+   * - 5
+     - [31:0]
+     - CH_STRIDE
+     - bytes from one symbol's channel block to the next; zero reuses one block
+   * - 6
+     - [31:0]
+     - LLR_BASE0
+     - address of codeword 0's LLR stream
+   * - 7
+     - [31:0]
+     - LLR_BASE1
+     - address of codeword 1's LLR stream
+
+Bits not listed are reserved and must be zero. A job with LINEAR set, or
+with one layer, is detected by the linear demapper, and KBEST and SEED are
+then ignored. MOD1 and LLR_BASE1 are ignored when TWO_CW is clear.
+
+Descriptor validation
+~~~~~~~~~~~~~~~~~~~~~
+
+Every descriptor is checked when it is copied. A job that fails a check is
+not run. It still takes a context and a completion slot, and it completes in
+job order with status INVALID and the lowest failing field code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - the check fails when
+   * - 1
+     - MODE
+     - MODE is DFT-spread and DFTS_EN is 0
+   * - 2
+     - LAYERS
+     - LAYERS is 0 or above NUM_LAYERS
+   * - 3
+     - KBEST
+     - KBEST is 3, or selects a K above KBEST_MAX, on a job detected by K-best
+   * - 4
+     - CODEWORDS
+     - TWO_CW is set with fewer than two layers
+   * - 5
+     - PRB
+     - PRB is 0 or above PRB_LIMIT
+   * - 6
+     - SYMBOLS
+     - SYMBOLS is 0 or above 14
+   * - 7
+     - DFTS_SIZE
+     - DFT-spread with M above 3,240 or not of the form 12 · 2^a · 3^b · 5^c
+   * - 8
+     - DFTS_LOAD
+     - DFT-spread with LAYERS · M above 4,800
+   * - 9
+     - ALIGN
+     - RE_BASE, RE_STRIDE, CH_BASE, CH_STRIDE, LLR_BASE0 or (with TWO_CW) LLR_BASE1 not a multiple of 32
+   * - 10
+     - RESERVED
+     - a reserved bit is set
+
+Memory formats
+--------------
+
+All multi-byte values are little-endian. Sample values are two's
+complement. Every block starts on a 32-byte boundary.
+
+Symbol header and RE block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Symbol s of a job has its RE block at RE_BASE + s · RE_STRIDE. The block
+starts with a 32-byte header, followed by M records, one per subcarrier k,
+at header + 32 + k · 4R bytes (32 bytes per record in the large build and
+16 bytes in the small build, where two records share a beat).
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - description
+   * - 0
+     - RE_EXP
+     - signed exponent of the RE samples
+   * - 1
+     - CH_EXP
+     - signed exponent of the channel samples of this symbol
+   * - 3:2
+     - NOISE_MANT
+     - unsigned mantissa of the noise variance
+   * - 4
+     - NOISE_EXP
+     - signed exponent of the noise variance
+   * - 31:5
+     - reserved
+     - ignored
+
+A record holds antenna a at bytes 4a to 4a + 3, with I in the lower and Q in
+the upper 16 bits. The received sample of antenna a is
+(I + jQ) · 2^RE_EXP, a channel coefficient is (I + jQ) · 2^CH_EXP, and the
+noise variance per receive antenna is NOISE_MANT · 2^NOISE_EXP, all in the
+same power units.
+
+Channel block
+~~~~~~~~~~~~~
+
+Symbol s has its channel block at CH_BASE + s · CH_STRIDE. It holds M / G
+groups. Group g covers subcarriers gG to gG + G − 1 and starts at byte
+g · L · 4R. It holds the job's L layer columns in layer order, each with R
+antennas in the record layout above, so column l, antenna a of group g is at
+byte g · L · 4R + l · 4R + 4a.
+
+LLR streams
+~~~~~~~~~~~
+
+Each codeword's LLRs form one contiguous byte stream from LLR_BASEc. The
+order is symbol, then subcarrier, then the codeword's layers in increasing
+order, then bit b0 to b(Qm−1) of each layer, in the bit order of the QAM
+mapping of 3GPP TS 38.211 Section 5.1. Each byte is a two's complement LLR
+in [−127, 127], positive where bit 0 is more likely.
+
+With one codeword, every layer belongs to it. With two codewords the layers
+split as in 3GPP TS 36.211 Section 6.3.3.2: codeword 0 takes the first
+floor(L/2) layers and codeword 1 the rest, each at its own modulation.
+
+A codeword's stream holds SYMBOLS · M · L_c · Qm_c bytes, where L_c and
+Qm_c are its layer count and bits per symbol.
+
+Every LLR byte is written exactly once, in stream order, by strobed bursts.
+The block writes the bytes it holds at the end of every symbol, so a beat
+that a symbol ends in part-way is written twice: first with the strobes of
+the bytes of that symbol, later with the strobes of the bytes that follow.
+Bytes outside the stream are never strobed.
+
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+Each job taken from the ring writes exactly one 32-byte record, in job
+order, at COMP_BASE + 32 · (n mod 64), where n is the number of records
+written since reset, which is also the job's sequence number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [15:0]
+     - TAG from the descriptor
+   * - 0
+     - [18:16]
+     - STATUS: 0 OK, 1 INVALID, 2 READ_ERROR, 3 WRITE_ERROR, 4 ABORTED
+   * - 0
+     - [31:24]
+     - FIELD: field code of an INVALID job, else zero
+   * - 1
+     - [31:0]
+     - sequence number
+   * - 2
+     - [31:0]
+     - LLR bytes written for codeword 0
+   * - 3
+     - [31:0]
+     - LLR bytes written for codeword 1
+   * - 4
+     - [5:0]
+     - ring slot the descriptor was taken from
+   * - 4
+     - [10:8]
+     - FLAGS: [8] a read response was an error, [9] a write response was an error, [10] aborted
+   * - 5 to 7
+     - all
+     - zero
+
+When several conditions hold, STATUS reports the most severe, in the order
+ABORTED, INVALID, WRITE_ERROR, READ_ERROR, and FLAGS reports all of them.
+
+A record is written only after the B responses of all the job's LLR writes,
+and COMP_WR advances and DONE is set only after the record's own B response.
+When you have read records, write COMP_RD with the count consumed. A COMP_RD
+write is accepted only if it moves the index forward and not past COMP_WR;
+any other write changes nothing and sets COMP_ERROR.
+
+A job starts, or is rejected as INVALID, only while (JOB_SEQ − COMP_RD) mod
+128 is below 64. That count includes jobs started whose records are not yet
+written, so a record is never written over one that software has not
+consumed.
+
+Input pacing
+------------
+
+A job with PACED set reads its RE records only as far as input credit
+allows. INPUT_CREDIT counts RE records that the channel estimator, or
+software on its behalf, has made available. A write adds its value to the
+credit, saturating at 2^20 − 1. The block takes one credit for every RE
+record of a paced job that it requests, in job order, and never requests a
+record of a paced job without credit. In the small build a beat that holds
+two records is requested only when both have credit.
+
+A paced job's symbol header and channel block are read once the first record
+of that symbol has credit, so you must write them before crediting the
+symbol's first record. Jobs without PACED neither wait for nor take credit.
+Credit is cleared when an abort completes.
+
+Completion and interrupts
+-------------------------
+
+IRQ_STATUS bits are set by the events below and cleared by writing one to
+them. If an event sets a bit in the same cycle as a write clears it, the bit
+stays set. ``irq_done`` is high while (DONE or ABORT_DONE) is set and
+enabled, and ``irq_error`` while (ERROR, RING_ERROR or COMP_ERROR) is set and
+enabled. Enabling a bit that is already set raises its interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - set when
+   * - DONE
+     - a completion record is acknowledged, whatever its status
+   * - ERROR
+     - a completion record with status other than OK is acknowledged; ERROR_INFO is updated in the same cycle
+   * - ABORT_DONE
+     - an abort completes
+   * - RING_ERROR
+     - a RING_TAIL write is refused
+   * - COMP_ERROR
+     - a COMP_RD write is refused
+
+Errors
+------
+
+A read response of SLVERR or DECERR replaces the beat with zeros. The job
+runs to its end, every LLR byte is written, and the job completes with
+READ_ERROR. A zeroed header gives a zero noise variance, which the noise
+floor then replaces.
+
+A write response of SLVERR or DECERR makes the job complete with
+WRITE_ERROR. The block does not retry.
+
+Abort
+-----
+
+Writing CTRL.ABORT while no abort is in progress starts one. ABORTING is
+set, no job starts, and the jobs still queued in the ring are dropped by
+setting RING_HEAD to RING_TAIL. Dropped jobs get no sequence number and no
+record. The block stops fetching. A job whose last input was fetched
+before the abort completes normally. Every other job in flight completes
+with ABORTED once its outstanding reads and writes have finished, and its LLR
+streams hold a prefix of what a normal run writes; the record's byte counts
+give the prefix length. When every context is free, the input credit is
+cleared, ABORTING clears and ABORT_DONE is set.
+
+Descriptors written and RING_TAIL advanced while the abort is in progress
+are kept, and their jobs start once ABORTING has cleared, provided ENABLE is
+set. An ABORT write during an abort is ignored.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - AXI4-Lite read and write of the same register accepted in one cycle
+     - the read returns the value before the write
+   * - RING_TAIL write in the cycle the abort is taken
+     - the register port serializes writes, so they cannot meet; a tail write accepted before the ABORT write is dropped with the queue, one accepted after it is kept
+   * - ring write to an entry between head and tail
+     - the job uses the RAM contents when it is copied, which can mix old and new words; software must not write an entry it has handed over
+   * - IRQ_STATUS write-one-to-clear in the cycle the bit is set again
+     - the bit stays set
+   * - INPUT_CREDIT write in the cycle credit is taken
+     - both take effect
+   * - COMP_RD write in the cycle a job start is checked
+     - the start check uses the value before the write
+   * - completion of the last in-flight job in the cycle ABORT is written
+     - the abort is taken and completes with no ABORTED record
+
+AXI4 memory port
+----------------
+
+Reads use ARID 0 and writes AWID 0. Every burst is INCR with 32-byte beats
+(AxSIZE 5), 1 to 16 beats, and never crosses a 4 KB boundary. AxLOCK,
+AxPROT and AxQOS are zero and AxCACHE is 0b0011. At most 16 read bursts and
+16 write bursts are outstanding. A read burst is issued only when staging
+space for all its beats is reserved, so RREADY is high whenever a reset is not
+in progress. The first W beat of a burst is never sent before its AW
+handshake. BREADY is high whenever a reset is not in progress.
+
+Within a job, reads follow symbol order, and a symbol's channel block is
+read ahead of its REs. Reads of the next job can start while earlier jobs are
+still being detected. LLR writes and completion records are issued in job
+order on the one write ID, so they complete in order.
+
+Performance
+-----------
+
+The rates the block is built for are given in ``README.rst`` with the figures
+measured by ``make test``.

@@ -1,0 +1,240 @@
+Microarchitecture
+=================
+
+The block is a chain of units joined by valid/ready streams. Every stream
+is in order (job, then symbol, then channel group, then RE), and every item
+carries the 3-bit context tag of its job. Units look up a job's parameters
+by tag in the context table of ``aly_cfg``, which holds a context unchanged
+from job start until the job's completion record is acknowledged.
+
+.. code-block:: text
+
+              s_axil                     m_axi AR/R                    m_axi AW/W/B
+                |                            |                              ^
+            aly_cfg --- start, credit --> aly_rd                            |
+             ^  |                          | chan   | re                    |
+             |  +-- context table          +--fork--+--fork                 |
+             |                             |        |                      |
+             |                          aly_qr    aly_mmse                 |
+             |                             |        |                      |
+             |                             |      aly_lin                  |
+             |                             v        v                      |
+             |                        aly_kb_array (dispatch, engines,     |
+             |                                      collect)               |
+             |                                   |                         |
+             |                                aly_llr ---------------> aly_wr
+             +------------------- done (record acknowledged) -------------+
+
+            aly_pm: one clock gate per unit and per engine
+
+Streams
+-------
+
+Every stream item starts with ``item_hdr_t``. A data item has ``marker``
+clear. The end-of-job marker is an item with ``marker`` set and no payload.
+It follows the job's last data item in every stream, and it carries the
+job's status so far (OK, INVALID with its field code, READ_ERROR or
+ABORTED). Every unit passes each marker on, in order, after the job's last
+item, and a unit that holds per-group or per-symbol state for the job drops
+that state when the marker arrives. ``symbol_first`` and ``symbol_last``
+mark the first and last data items of a symbol in that stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - item type
+     - from
+     - to
+     - items
+   * - chan
+     - ``chan_item_t``
+     - aly_rd
+     - aly_qr, aly_mmse (fork)
+     - one per layer column of each channel group, then the marker
+   * - re
+     - ``re_item_t``
+     - aly_rd
+     - aly_qr, aly_mmse (fork)
+     - one per RE, then the marker
+   * - rot
+     - ``rot_item_t``
+     - aly_qr
+     - aly_kb_array
+     - one per RE item, marker included
+   * - eq
+     - ``eq_item_t``
+     - aly_mmse
+     - aly_lin
+     - one per RE item, marker included
+   * - lin
+     - ``lin_item_t``
+     - aly_lin
+     - aly_kb_array
+     - one per RE item, marker included
+   * - list
+     - ``list_item_t``
+     - aly_kb_array
+     - aly_llr
+     - one per RE item, marker included
+   * - llr
+     - ``llr_item_t``
+     - aly_llr
+     - aly_wr
+     - one per RE item, marker included
+
+The rot and lin streams have exactly one item per RE item in every job,
+whatever the detector, so the dispatcher joins them one for one. A unit that
+has no work for a job (aly_qr for a linear job, aly_mmse and aly_lin for a
+K-best job without seed) forwards the header and subcarrier with a zero
+payload and does not toggle its datapath.
+
+The chan stream runs ahead of the re stream. Consumers accept channel
+columns whenever their group-result FIFO has space and accept an RE only
+once its group's result is at the head, so aly_rd keeps separate staging
+space for the two streams and each can progress while the other is held.
+
+Clock gating
+------------
+
+Every unit except aly_cfg and aly_pm runs on its own gated clock from
+``aly_pm``. Each gated unit has these ports in addition to its streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``clk``
+     - in
+     - the unit's gated clock
+   * - ``rst_n``
+     - in
+     - synchronized reset
+   * - ``gate_open``
+     - in
+     - registered open state of the unit's gate; every input ready of the unit is ANDed with it
+   * - ``busy``
+     - out
+     - the unit holds an item or has an output valid; the gate stays open while it is high
+
+``aly_pm`` opens a unit's gate when an input valid of the unit is high and
+closes it after PM_IDLE cycles in which ``busy`` and every input valid were
+low. Because ready is qualified by the registered open state, no handshake
+completes on an edge that the unit does not see.
+
+Unit ports
+----------
+
+Port names follow the net names in ``aly_top``: source, destination and
+meaning. Stream ports come in threes, ``<name>_valid``, ``<name>_ready`` and
+``<name>_item``. ``cfg_all_job`` is a ``job_t [NUM_CTX-1:0]`` array indexed
+by context tag.
+
+aly_cfg (ungated):
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``s_axil_*``
+     - slave
+     -
+     - register port
+   * - ``irq_done``, ``irq_error``
+     - out
+     - logic
+     - interrupts
+   * - ``cfg_all_job``
+     - out
+     - ``job_t [NUM_CTX-1:0]``
+     - context table
+   * - ``cfg_all_ctx_busy``
+     - out
+     - ``logic [NUM_CTX-1:0]``
+     - context in use
+   * - ``cfg_rd_start_valid``, ``_ready``, ``cfg_rd_start_ctx``
+     - out, in, out
+     - ``ctx_t``
+     - a job context has been filled; aly_rd takes it in job order
+   * - ``cfg_rd_credit``
+     - out
+     - ``logic [CREDIT_W-1:0]``
+     - current input credit
+   * - ``rd_cfg_credit_take_valid``, ``rd_cfg_credit_take_count``
+     - in
+     - ``logic``, ``logic [5:0]``
+     - records taken this cycle
+   * - ``cfg_rd_abort``
+     - out
+     - logic
+     - high from the cycle an abort is taken until aly_rd reports it flushed
+   * - ``rd_cfg_abort_done``
+     - in
+     - logic
+     - one-cycle pulse: every in-flight context has its marker sent and every read burst has drained
+   * - ``cfg_all_noise_floor_mant``, ``_exp``
+     - out
+     - 16 and 8 bits
+     - NOISE_FLOOR
+   * - ``cfg_llr_clip``
+     - out
+     - 7 bits
+     - LLR_CLIP
+   * - ``wr_cfg_done_valid``, ``wr_cfg_done``
+     - in
+     - ``done_t``
+     - a completion record has been acknowledged; frees the context
+   * - ``cfg_wr_comp_base``, ``cfg_wr_comp_slot``
+     - out
+     - ``addr_t``, 6 bits
+     - where the next record goes
+   * - ``cfg_pm_engine_mode``, ``cfg_pm_gate_en``, ``cfg_pm_idle``, ``cfg_pm_thresh_low``, ``cfg_pm_thresh_high``
+     - out
+     -
+     - PM_CTRL, PM_IDLE and PM_THRESH fields
+   * - ``pm_cfg_gate_open``, ``pm_cfg_engines_active``, ``pm_cfg_quiesce``
+     - in
+     -
+     - PM_STATUS fields
+
+aly_rd: ``cfg_all_job``, the start, credit and abort ports above, the noise
+floor, the AR and R channels of ``m_axi``, and the streams ``rd_chan``
+(``chan_item_t``) and ``rd_re`` (``re_item_t``). Parameters
+``NUM_LAYERS`` and ``NUM_ANTENNAS``.
+
+aly_qr: ``cfg_all_job``, inputs ``rd_qr_chan`` and ``rd_qr_re``, output
+``qr_disp`` (``rot_item_t``). Parameters ``NUM_LAYERS`` and
+``NUM_ANTENNAS``.
+
+aly_mmse: ``cfg_all_job``, inputs ``rd_mmse_chan`` and ``rd_mmse_re``,
+output ``mmse_lin`` (``eq_item_t``). Parameters ``NUM_LAYERS`` and
+``NUM_ANTENNAS``.
+
+aly_lin: ``cfg_all_job``, input ``mmse_lin``, output ``lin_disp``
+(``lin_item_t``). Parameter ``NUM_LAYERS``.
+
+aly_kb_array: ``cfg_all_job``, inputs ``qr_disp`` and ``lin_disp``, output
+``array_llr`` (``list_item_t``), ``pm_array_engine_enable`` (one bit per
+engine: the dispatcher feeds only enabled engines), and per engine
+``engine_clk``, ``engine_gate_open`` and ``engine_busy``. The dispatcher
+and collector run on ``clk``. Parameters ``NUM_LAYERS``, ``NUM_ENGINES`` and
+``KBEST_MAX``.
+
+aly_llr: ``cfg_all_job``, ``cfg_llr_clip``, input ``array_llr``, output
+``llr_wr`` (``llr_item_t``). Parameter ``NUM_LAYERS``.
+
+aly_wr: ``cfg_all_job``, ``cfg_wr_comp_base``, ``cfg_wr_comp_slot``, input
+``llr_wr``, the AW, W and B channels of ``m_axi``, output
+``wr_cfg_done_valid`` and ``wr_cfg_done``. Parameter ``NUM_LAYERS``.
+
+aly_pm: ``clk``, ``rst_n``, ``test_en``, the PM fields of aly_cfg, one wake
+(input valid) and one busy bit per gated unit, and per gated unit the gated
+clock and ``gate_open``; ``pm_array_engine_enable``.
+
+Each unit's own section under ``doc/units`` gives its internal structure,
+rates, buffer depths (rate times latency) and bit-true arithmetic.

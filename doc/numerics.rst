@@ -1,0 +1,280 @@
+Numerical specification
+=======================
+
+This document defines the fixed-point arithmetic of the CP-OFDM detection
+chain, from the words read from memory to the LLR bytes written back, so
+that a reference model can reproduce every LLR bit for bit. The same
+equations with every rounding and saturation removed define the
+double-precision model. Arithmetic private to one unit is given in that
+unit's own section under ``doc/units``, which this document lists where the
+data passes through it.
+
+Conventions
+-----------
+
+A value in format Qi.f is an integer V standing for V · 2^−f. Formats
+below are named by width and fraction bits, for example "18 bits, 9
+fraction".
+
+``rnd_s(v)`` rounds an integer v at bit s, meaning floor((v + 2^(s−1)) /
+2^s) for s ≥ 1, and v for s = 0. This is round half up, and it is
+implemented as an add and an arithmetic shift right.
+
+``sat_w(v)`` clamps v to [−(2^(w−1) − 1), 2^(w−1) − 1] for a signed result
+and to [0, 2^w − 1] for an unsigned one. The signed range is symmetric, so a
+saturated value can always be negated.
+
+``lzc_n(x)`` is the number of leading zero bits of x in an n-bit field.
+
+All other operations (add, subtract, multiply, shift left) are exact on
+integers wide enough never to overflow.
+
+Stream formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - type in ``aly_pkg``
+     - format
+     - meaning
+   * - ỹ, H̃ (noise-normalized samples)
+     - ``sample_t``
+     - 18 bits signed, 9 fraction
+     - y/σ and H/σ
+   * - rotated RE, R entries
+     - ``tri_t``
+     - 20 bits signed, 9 fraction
+     - Q1^H ỹ, R
+   * - 1/R_ii
+     - ``inv_t``
+     - 18 bits unsigned, 17 fraction
+     - reciprocal of a diagonal entry (R_ii ≥ 1)
+   * - equalized estimate x̂
+     - ``eq_t``
+     - 18 bits signed, 14 fraction
+     - W ỹ, in constellation units
+   * - bias μ
+     - ``bias_t``
+     - 18 bits unsigned, 17 fraction
+     - diagonal of W H
+   * - gain
+     - ``gain_t``
+     - 18 bits unsigned, 8 fraction
+     - 1/(1 − μ), that is 1 + SINR, saturating
+   * - partial distance
+     - ``dist_t``
+     - 24 bits unsigned, 6 fraction
+     - in noise-variance units, saturating
+   * - PAM value
+     - ``pam_t``
+     - 5 bits signed
+     - odd integer a in [−(P−1), P−1]
+   * - LLR
+     - ``llr_t``
+     - 8 bits signed
+     - [−127, 127]
+   * - LLR scale
+     - ``scale_t``
+     - 8 bits unsigned, 4 fraction
+     - from the descriptor
+
+Reciprocal square root
+----------------------
+
+``aly_rsqrt`` computes 1/√X for an unsigned 40-bit integer X. An input of
+zero is treated as one. The input is normalized by an even shift, looked up
+in a 96-entry table and refined by one Newton step.
+
+1. z = lzc_40(X) rounded down to even, U = X · 2^z (40 bits), so that
+   u = U / 2^38 lies in [1, 4).
+2. idx = floor(U / 2^33) − 32, in [0, 95].
+3. T = ROOT_TABLE[idx], where ROOT_TABLE[i] = round(2^16 / √((i + 32.5) / 32))
+   with round half up. ``scripts/gen_tables.py`` generates the table.
+4. a = floor(U / 2^22) (u with 16 fraction bits).
+5. t = floor(T² / 2^16), p = floor(a · t / 2^16), r = 3 · 2^16 − p.
+6. Y = min(floor(T · r / 2^17), 2^16).
+7. E = 19 − z/2.
+
+The result is 1/√X ≈ Y · 2^(−16−E), with Y in (2^15, 2^16]. The relative
+error is below 2^−13 over the whole input range, which the unit test of
+``aly_rsqrt`` checks exhaustively over the table index and randomly over X.
+
+Reciprocal
+----------
+
+``aly_recip`` computes 1/X for an unsigned 32-bit integer X. An input of
+zero is treated as one.
+
+1. n = lzc_32(X), U = X · 2^n, so that u = U / 2^31 lies in [1, 2).
+2. idx = floor(U / 2^25) − 64, in [0, 63].
+3. T = RECIP_TABLE[idx], where RECIP_TABLE[i] = round(2^17 / ((i + 64.5) / 64)).
+4. a = floor(U / 2^14) (u with 17 fraction bits).
+5. p = floor(a · T / 2^17), r = 2^18 − p.
+6. Y = min(floor(T · r / 2^17), 2^17).
+7. E = 31 − n.
+
+The result is 1/X ≈ Y · 2^(−17−E), with Y in (2^16, 2^17].
+
+Input normalization
+-------------------
+
+``aly_rd`` scales every RE and channel sample of a symbol by 1/σ, so that
+all later distances are in units of the noise variance. Per symbol, with
+the header fields of ``interface.rst``:
+
+1. The noise variance σ² = NOISE_MANT · 2^NOISE_EXP is compared with the
+   NOISE_FLOOR register value F_MANT · 2^F_EXP, and the larger is kept as
+   (m, e). A floor mantissa of zero counts as one. A noise mantissa of zero
+   always loses, so a zeroed header takes the floor.
+2. With p = e mod 2 (0 or 1, also for negative e) and e' = e − p, the
+   rsqrt input is X = m · 2^p, giving (Y, E).
+3. The shift for samples with exponent x (RE_EXP or CH_EXP) is
+   s = x − e'/2 − E − 7.
+4. Each 16-bit component v becomes sat_18(v · Y · 2^s) when s ≥ 0 and
+   sat_18(rnd_(−s)(v · Y)) when s < 0.
+
+This gives v · 2^x / σ with 9 fraction bits. Components of antennas beyond
+NUM_ANTENNAS, and of layers beyond the job's layer count, are zero.
+
+QAM mapping
+-----------
+
+Modulation follows 3GPP TS 38.211 Section 5.1 with unit average energy.
+A layer's symbol is x = c_m (a_re + j a_im) with odd integers a, where
+c_m = √(3 / (2(Mod − 1))) and Mod = 2^Qm. The real part carries the
+even-numbered bits and the imaginary part the odd-numbered bits. For
+Qm = 8,
+
+  a_re = (1 − 2b0) (8 − (1 − 2b2) (4 − (1 − 2b4) (2 − (1 − 2b6)))),
+
+and the shorter modulations drop the innermost factors in the same way
+(QPSK is a_re = 1 − 2b0). The integer constants used for c_m are
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - P (points per dimension)
+     - C_m = round(2^16 · c_m)
+     - c_m²
+   * - QPSK
+     - 2
+     - 46341
+     - 1/2
+   * - 16-QAM
+     - 4
+     - 20724
+     - 1/10
+   * - 64-QAM
+     - 8
+     - 10112
+     - 1/42
+   * - 256-QAM
+     - 16
+     - 5026
+     - 1/170
+
+``dv/tests`` checks this mapping against py3gpp's for every modulation.
+
+Sorted QR decomposition
+-----------------------
+
+``aly_qr`` decomposes the augmented matrix [H̃; I] (R + L rows, L columns)
+by modified Gram-Schmidt. At step i the remaining column with the smallest
+squared norm, as computed, is taken, ties going to the lowest original layer
+index. The column's norm is its squared norm times its reciprocal square
+root, and its unit vector is the column times the reciprocal square root.
+The result is R (upper triangular, real positive diagonal, R_ii ≥ 1), the
+reciprocals 1/R_ii, and the permutation perm, where perm[i] is the original
+layer of sorted position i. Every RE of the group is rotated to
+Q1^H ỹ, where Q1 is the top R rows of Q.
+
+The bit-true arithmetic is in ``units/aly_qr.rst``.
+
+Linear MMSE
+-----------
+
+``aly_mmse`` forms G = H̃^H H̃ + I, inverts it through its Cholesky factor,
+and gives W = G^−1 H̃^H, μ_l = 1 − [G^−1]_ll and gain_l = 1 / [G^−1]_ll for
+every layer l of the job, in natural layer order. Every RE gets
+x̂ = W ỹ. The bit-true arithmetic is in ``units/aly_mmse.rst``.
+
+``aly_lin`` slices each layer of x̂/μ to the nearest constellation point
+for the seed and computes max-log LLRs for linear jobs. The bit-true
+arithmetic is in ``units/aly_lin.rst``.
+
+K-best search
+-------------
+
+The complex problem of L layers in sorted order is searched as a real tree
+of 2L levels. Level 2n is the real part and level 2n + 1 the imaginary part
+of sorted position L − 1 − n, so the search starts at the last sorted
+position. Because R_ii is real, the real and imaginary levels of one
+position do not interact, and each level depends only on the symbols
+chosen at the levels above it.
+
+At a level, a parent with partial distance d expands into the P points of
+its position's modulation. For child a, the level's residual e is the
+component of the rotated RE at that position, less the interference of the
+symbols already chosen and less the diagonal term for a, all in the
+fixed-point arithmetic of ``units/aly_kb.rst``. The child's distance is
+sat(d + Δ(e)), where Δ(e) is the rounded square of e and is nondecreasing
+in |e|.
+
+Child order. The children of one parent are ranked by |e| computed
+exactly, ties going to the smaller a. On a uniform grid this is the
+Schnorr-Euchner order: the nearest point, then a zigzag about the
+residual. Where the residual lies exactly between two points, the smaller
+point comes first.
+
+Survivors. The survivors of a level are the K children with the smallest
+key (distance, parent rank, child rank), compared in that order, among all
+children of all parents. Parent rank is the parent's position in the
+previous level's survivor list, and the root is the single parent of
+level 0. The survivor list is kept in key order. A level with at most K
+children keeps them all.
+
+Seed. When the job has SEED set, the seed vector (below) is carried through
+every level as an extra path whose distance is computed like any child's.
+It takes no part in survivor selection and is never dropped.
+
+The candidate list is the survivor list of the last level, entries 0 to
+K − 1 in key order, with entry 16 holding the seed path. Entries beyond the
+number of survivors, and entry 16 of an unseeded job, are marked invalid.
+
+Seed vector
+-----------
+
+The seed holds, for each layer, the constellation point nearest to x̂_l/μ_l
+in each dimension, with ties going to the smaller point, and points beyond
+the constellation clamped to its edge. The dispatcher reorders it by perm
+into sorted positions.
+
+LLRs
+----
+
+``aly_llr`` computes each list entry's max-log metric by removing the
+symbol energy that the augmentation added:
+
+  m = d − Σ over the 2L dimensions of ENERGY_m(a),
+
+where ENERGY_m(a) = rnd(64 · a² · c_m²) is exact for the four constants
+c_m² above (a table of integers in dist_t units) and m is signed.
+
+For every layer l and bit b of the job, in natural layer order,
+
+* D0 is the smallest m over valid entries whose symbol has bit b of layer l
+  equal to 0, and D1 the same for 1;
+* if both exist, LLR = sat_8(rnd_10((D1 − D0) · LLR_SCALE));
+* if only entries with bit value v exist, LLR = LLR_CLIP for v = 0 and
+  −LLR_CLIP for v = 1.
+
+The shift of 10 removes the 6 fraction bits of the distance and the 4 of the
+scale. The best entry is the valid entry with the smallest m, ties going to
+the lowest entry index. Every LLR has the sign of the best entry's bit (zero
+counts as either), and ``aly_llr`` asserts this.
+
+Bits of layers beyond the job's layer count are not written. For linear jobs
+``aly_llr`` passes the LLRs of ``aly_lin`` unchanged.

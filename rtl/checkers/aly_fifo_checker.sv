@@ -1,0 +1,38 @@
+// FIFO checker
+
+module aly_fifo_checker #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  else $error("aly_fifo: occupancy above depth");
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(out_data))
+  else $error("aly_fifo: output changed while stalled");
+
+  a_empty_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) == !out_valid)
+  else $error("aly_fifo: valid disagrees with occupancy");
+
+  // the producer must hold an offered item
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(in_data))
+  else $error("aly_fifo: producer dropped or changed an item");
+
+endmodule

@@ -1,0 +1,66 @@
+// Flop FIFO with valid/ready ports
+
+module aly_fifo #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               in_valid,
+    output logic               in_ready,
+    input  logic [  WIDTH-1:0] in_data,
+    output logic               out_valid,
+    input  logic               out_ready,
+    output logic [  WIDTH-1:0] out_data,
+    output logic [COUNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] slot_data_q[DEPTH];
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+  logic push;
+  logic pop;
+
+  assign in_ready = count_q != COUNT_W'(DEPTH);
+  assign out_valid = count_q != '0;
+  assign out_data = slot_data_q[read_ptr_q];
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+  assign count = count_q;
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // pointers and occupancy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= next_ptr(write_ptr_q);
+      end
+      if (pop) begin
+        read_ptr_q <= next_ptr(read_ptr_q);
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+  // storage loads only on a push
+  always_ff @(posedge clk) begin
+    if (push) begin
+      slot_data_q[write_ptr_q] <= in_data;
+    end
+  end
+
+
+endmodule
