@@ -236,5 +236,39 @@ aly_pm: ``clk``, ``rst_n``, ``test_en``, the PM fields of aly_cfg, one wake
 (input valid) and one busy bit per gated unit, and per gated unit the gated
 clock and ``gate_open``; ``pm_array_engine_enable``.
 
+Shared arithmetic blocks
+------------------------
+
+``aly_rsqrt`` and ``aly_recip`` implement the reciprocal square root and
+reciprocal of ``numerics.rst``. Each accepts one input per cycle and gives
+its result a fixed number of cycles later, with ``out_valid`` following
+``in_valid``. Their registers load only on cycles with a valid input in the
+stage before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - aly_rsqrt
+     - aly_recip
+   * - ``clk``, ``rst_n``
+     - in
+     - in
+   * - ``in_valid``
+     - in
+     - in
+   * - ``in_value``
+     - in, ``RSQRT_IN_W`` (40) bits unsigned
+     - in, ``RECIP_IN_W`` (32) bits unsigned
+   * - ``out_valid``
+     - out, ``RSQRT_LATENCY`` (5) cycles after ``in_valid``
+     - out, ``RECIP_LATENCY`` (4) cycles after ``in_valid``
+   * - ``out_mant``
+     - out, Y, ``RSQRT_MANT_W`` (17) bits
+     - out, Y, ``RECIP_MANT_W`` (18) bits
+   * - ``out_exp``
+     - out, E, ``ARITH_EXP_W`` (7) bits signed
+     - out, E, ``ARITH_EXP_W`` (7) bits signed
+
 Each unit's own section under ``doc/units`` gives its internal structure,
 rates, buffer depths (rate times latency) and bit-true arithmetic.

@@ -87,6 +87,15 @@ package aly_pkg;
   localparam int unsigned EXP_W = 8;
   localparam int unsigned MANT_W = 16;
 
+  // shared arithmetic blocks, fully pipelined
+  localparam int unsigned RSQRT_IN_W = 40;
+  localparam int unsigned RSQRT_MANT_W = 17;
+  localparam int unsigned RSQRT_LATENCY = 5;
+  localparam int unsigned RECIP_IN_W = 32;
+  localparam int unsigned RECIP_MANT_W = 18;
+  localparam int unsigned RECIP_LATENCY = 4;
+  localparam int unsigned ARITH_EXP_W = 7;
+
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [SYMBOL_W-1:0] symbol_t;
   typedef logic [SUBCARRIER_W-1:0] subcarrier_t;
