@@ -89,7 +89,9 @@ has no work for a job (aly_qr for a linear job, aly_mmse and aly_lin for a
 K-best job without seed) forwards the header and subcarrier with a zero
 payload and does not toggle its datapath.
 
-The chan stream runs ahead of the re stream. Consumers accept channel
+The chan stream carries every group of every symbol, M/G groups each, also
+for a job whose channel stride is zero. The chan stream runs ahead of the re
+stream. Consumers accept channel
 columns whenever their group-result FIFO has space and accept an RE only
 once its group's result is at the head, so aly_rd keeps separate staging
 space for the two streams and each can progress while the other is held.

@@ -97,7 +97,7 @@ in a 96-entry table and refined by one Newton step.
 6. Y = min(floor(T · r / 2^17), 2^16).
 7. E = 19 − z/2.
 
-The result is 1/√X ≈ Y · 2^(−16−E), with Y in (2^15, 2^16]. The relative
+The result is 1/√X ≈ Y · 2^(−16−E), with Y in [2^15, 2^16]. The relative
 error is below 2^−13 over the whole input range, which the unit test of
 ``aly_rsqrt`` checks exhaustively over the table index and randomly over X.
 
@@ -115,7 +115,7 @@ zero is treated as one.
 6. Y = min(floor(T · r / 2^17), 2^17).
 7. E = 31 − n.
 
-The result is 1/X ≈ Y · 2^(−17−E), with Y in (2^16, 2^17].
+The result is 1/X ≈ Y · 2^(−17−E), with Y in [2^16 − 1, 2^17].
 
 Input normalization
 -------------------

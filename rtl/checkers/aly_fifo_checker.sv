@@ -16,9 +16,12 @@ module aly_fifo_checker #(
     input logic [COUNT_W-1:0] count
 );
 
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
-  else $error("aly_fifo: occupancy above depth");
+  // check the occupancy bound where the count field can exceed it
+  if ((1 << COUNT_W) - 1 > DEPTH) begin : g_count_range
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+    else $error("aly_fifo: occupancy above depth");
+  end
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

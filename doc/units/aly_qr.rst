@@ -1,0 +1,348 @@
+aly_qr
+======
+
+``aly_qr`` turns each channel group of a K-best job into the sorted QR
+decomposition of the augmented matrix [H̃; I] and rotates every RE of the
+group to Q1^H ỹ. It also contains the two shared arithmetic blocks,
+``aly_rsqrt`` and ``aly_recip``, which ``aly_rd`` and ``aly_mmse`` use as
+well.
+
+The decomposition runs as a chain of one pipeline step per sorted position.
+The matrix travels through the chain as row beats of two rows each, so the
+large build takes 6 beats for its 12 rows and starts one decomposition
+every 6 cycles. Finished groups wait in a result queue, and the rotator
+pairs each RE with the group at the head of that queue.
+
+.. code-block:: text
+
+   rd_qr_chan -> front (two column buffers, row streamer)
+                   -> step 0 -> step 1 -> ... -> step L-1 -> result queue
+                                                                |
+   rd_qr_re  ----------------------------------------------> rotator -> qr_disp
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - gated clock and synchronized reset
+   * - ``gate_open``
+     - in
+     - logic
+     - registered open state of the gate; both input readies are ANDed with it
+   * - ``busy``
+     - out
+     - logic
+     - an item is held anywhere in the unit, including the result queue
+   * - ``cfg_all_job``
+     - in
+     - ``job_t [NUM_CTX-1:0]``
+     - context table; ``det_linear``, ``layers`` and ``gran`` are read
+   * - ``rd_qr_chan_valid``, ``_ready``, ``_item``
+     - in, out, in
+     - ``chan_item_t``
+     - channel columns and markers
+   * - ``rd_qr_re_valid``, ``_ready``, ``_item``
+     - in, out, in
+     - ``re_item_t``
+     - REs and markers
+   * - ``qr_disp_valid``, ``_ready``, ``_item``
+     - out, in, out
+     - ``rot_item_t``
+     - one rotated item per RE item, markers included
+
+The parameters are ``NUM_LAYERS`` (4 or 2) and ``NUM_ANTENNAS`` (8 or 4).
+Lanes of the packed types beyond these sizes are driven as zero.
+
+Normal operation
+----------------
+
+A job needs a decomposition when ``det_linear`` is clear and ``layers`` is
+not 1. For such a job the unit expects, per symbol, one channel group for
+every G REs (G from ``gran``), with the group's L columns in layer order and
+``layer_last`` on column L − 1. Every symbol must bring its own groups, also
+when the job reuses one channel block for all symbols.
+
+The channel input accepts a column whenever the column buffer being filled
+is free. Two buffers alternate, so one group fills while the other is
+streamed. A group starts its decomposition once the previous start is at
+least 6 cycles old and the result queue has a free entry, counting groups
+still in the pipeline.
+
+An RE is accepted only when the head of the result queue is a group of its
+own job. A head that belongs to another job means the two streams are out
+of order, and the checker reports it. The rotator takes one RE every 2 cycles. The head is released after
+the second cycle of the group's G-th RE, and the next head is available one
+cycle later, so a group costs 2G + 1 cycles in the rotator.
+
+Each output item carries the RE's header and subcarrier, ``y_rot``, and the
+group's ``perm``, ``r_diag``, ``r_diag_inv`` and ``r_off``. Sorted position
+i holds original layer ``perm[i]``. ``r_off`` is in the order (0,1), (0,2),
+(0,3), (1,2), (1,3), (2,3). Every field of a sorted position at or beyond
+the job's layer count, and every ``r_off`` entry whose column is such a
+position, is zero.
+
+Linear jobs
+-----------
+
+For a job that needs no decomposition, channel columns and the channel
+marker are accepted and dropped. Each RE item, marker included, leaves as a
+rot item with the same header and subcarrier and a zero payload. These
+items pass at one per cycle, do not touch the result queue, and load no
+arithmetic register.
+
+Markers and abort
+-----------------
+
+The channel marker of a job enters the decomposition chain like a group but
+loads no datapath register, and it takes one entry of the result queue.
+
+When the RE marker of a job arrives, the unit drops every group of that job
+still at the head of the result queue, one per cycle, and then removes the
+job's channel marker and forwards the RE marker with a zero payload. The RE
+marker waits until the channel marker has reached the head. For a job that
+ends normally no group is left, and the checker asserts this for every
+marker whose status is not ABORTED.
+
+After an abort, an RE of a job whose groups have run out (the head is
+already the job's channel marker) leaves with a zero payload. A group whose
+columns stop part-way is dropped when the channel marker arrives.
+
+Reset
+-----
+
+Reset empties the column buffers, the chain, the result queue and the
+output queues. Both input readies and ``qr_disp_valid`` are low while
+``rst_n`` is low, and the readies stay low until the first clock edge after
+its release. The RAMs keep their contents, but no entry is read before it
+is written again.
+
+Arithmetic
+----------
+
+The formats below are in addition to those of the numerical specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - working entry a
+     - 24 bits signed, 12 fraction
+   * - unit vector entry q
+     - 18 bits signed, 16 fraction
+   * - squared norm N and Gram entry G
+     - exact, 24 fraction
+   * - rsqrt input X
+     - 40 bits unsigned, 18 fraction
+   * - rounded Gram entry g
+     - 41 bits signed, 12 fraction
+   * - projection r
+     - 24 bits signed, 12 fraction
+
+Real and imaginary parts are rounded and saturated separately. Products and
+sums are exact until a ``rnd`` or ``sat`` is applied.
+
+The augmented matrix has R + L rows. For original layer j < L, row a < R of
+column j is the channel sample times 2^3, and row R + l is 2^12 when l = j
+and zero otherwise. The remaining set S starts as all L layers. Step k, for
+k = 0 to L − 1, works on the columns as they leave step k − 1:
+
+1. For every j in S, N_j = Σ over all rows of (re² + im²), and
+   X_j = min(rnd_6(N_j), 2^40 − 1).
+2. The pivot p is the j in S with the smallest X_j, ties going to the lowest
+   original layer. perm[k] = p.
+3. (Y, E) is the reciprocal square root of X_p. Because X carries 18
+   fraction bits, 1/√N = Y · 2^(−7−E).
+4. r_diag[k] = max(min(rnd_(16+E)(X_p · Y), 2^19 − 1), 2^9). The lower
+   clamp keeps R_kk ≥ 1 when rounding leaves a norm just under one.
+5. r_diag_inv[k] = min(rnd_E(Y · 2^10), 2^17).
+6. q = sat_18(rnd_(E+3)(a_p · Y)) for every row.
+7. For every other j in S, with u = min(p, j) and v = max(p, j),
+   G_uv = Σ over all rows of conj(a_u) · a_v, so that
+   Re G = Σ (a_u,re a_v,re + a_u,im a_v,im) and
+   Im G = Σ (a_u,re a_v,im − a_u,im a_v,re). Then g = rnd_12(G_uv) per part,
+   conjugated after rounding when j < p. The projection is
+   r_j = sat_24(rnd_(7+E)(g · Y)) per part, and the row of R is
+   R_kj = sat_20(rnd_3(r_j)) per part.
+8. Every row of every other j in S is updated to
+   a_j = sat_24(a_j − rnd_16(r_j · q)), with the complex product
+   (r_re q_re − r_im q_im) + i (r_re q_im + r_im q_re) taken exactly.
+9. p leaves S.
+
+``r_off`` entry (i, c) is R_i,perm[c]. The unit vector of sorted position
+k keeps its top R rows, q_k. For each RE,
+
+  y_rot[k] = sat_20(rnd_16(Σ over a < R of conj(q_k[a]) · ỹ[a])),
+
+that is, Re = Σ (q_re y_re + q_im y_im) and Im = Σ (q_re y_im − q_im y_re),
+summed exactly before the rounding.
+
+Accuracy
+--------
+
+You can check a group against NumPy with these steps. Build A = [H̃; I] in
+double precision from the 18-bit samples, put its columns in the order
+``perm`` from the output, and take ``numpy.linalg.qr``, with each column of
+Q and row of R multiplied by the phase that makes R's diagonal real and
+positive. ỹ is the RE's samples divided by 512, and R_hw and y_hw are the
+output fields divided by 512. With ‖A‖ the spectral norm of A:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - bound
+     - largest seen
+   * - every entry of R_hw − R
+     - 2^−7 ‖A‖
+     - 1.9 · 10^−3 ‖A‖
+   * - every entry of R_hw^H R_hw − A^H A
+     - 2^−8 ‖A‖²
+     - 1.0 · 10^−3 ‖A‖²
+   * - every entry of y_hw − Q1^H ỹ
+     - 2^−9 ‖A‖ max(1, ‖ỹ‖)
+     - 4.6 · 10^−4 ‖A‖ max(1, ‖ỹ‖)
+   * - r_diag_inv / 2^17 − 1 / R_kk
+     - 2^−7
+     - 2.0 · 10^−3
+   * - r_diag
+     - at least 2^9 (R_kk ≥ 1)
+     -
+
+The second row checks the whole augmented matrix without Q, because
+R^H R = H̃^H H̃ + I holds exactly when Q1 R rebuilds H̃ and Q2 R rebuilds
+the identity part. The ordering rule can be checked in double precision: at
+every step, the residual squared norm of column perm[k] must not exceed
+(1 + 2^−10) times the smallest residual squared norm in S, plus 2^−10.
+
+The bounds are measured, not proven. They were met, with the margins shown,
+by about 3,800 groups of random channels from 0 to 40 dB, of two identical
+columns, and of channels and REs saturated at ±(2^17 − 1), in both builds.
+The rotation of identical columns is the least accurate case, because the
+second column's residual is the small difference of two large vectors.
+
+Timing and buffers
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - large build
+     - small build
+   * - beats per decomposition (rows / 2)
+     - 6
+     - 3
+   * - decomposition interval
+     - 6 cycles
+     - 6 cycles
+   * - latency of one step, first beat in to first beat out
+     - 21 cycles
+     - 18 cycles
+   * - last column accepted to group at the head of the result queue
+     - 92 cycles
+     - 42 cycles
+   * - RE accepted to rot item valid
+     - 5 cycles (4 for a pass-through item)
+     - 5 cycles (4 for a pass-through item)
+   * - result queue (RAM, 1,573 bits per entry)
+     - 18 entries
+     - 9 entries
+   * - row buffer per step (RAM, 384 bits per beat)
+     - 18 beats
+     - 15 beats
+   * - column buffers
+     - 2 groups
+     - 2 groups
+   * - output queues
+     - 6 items
+     - 6 items
+
+The result queue depth is the pipeline latency divided by the interval,
+rounded up, plus 2. Its space is reserved when a group starts, so a group
+never waits inside the chain and every step has a fixed latency. The row
+buffer of a step holds each beat for BEATS + 10 cycles, from its arrival
+until the step replays it, plus two beats of margin.
+
+A step works as follows. Its Gram stage forms, for every beat, the squared
+norms of the remaining columns and the Gram entries of every pair of them,
+and accumulates them over the beats. The pivot is chosen two cycles after
+the last beat and sent to ``aly_rsqrt``. Two cycles after the result, the
+diagonal, the reciprocal and the projections are rounded. The step then
+replays the beats from its row buffer, scales the pivot column into q,
+subtracts the projections and closes the gap left by the pivot, so the
+remaining columns stay in original-layer order. The finished unit vectors
+ride along in the freed column slots to the result queue.
+
+Power
+-----
+
+Every datapath register loads only when it takes new data. A marker, a
+linear job and a step beyond a job's layer count load none. Registers of
+absent columns, the identity rows of absent layers, and the rotator lanes
+of absent sorted positions keep their values, so their multipliers see
+constant inputs. The rotator loads its product registers on two cycles per
+RE, and the Gram and update registers of a step load once per beat.
+
+The checker reports, at the end of a simulation, the fraction of open
+cycles on which the decomposition chain moved a beat and on which an RE was
+accepted.
+
+Shared arithmetic blocks
+------------------------
+
+``aly_rsqrt`` and ``aly_recip`` follow the reciprocal square root and
+reciprocal of the numerical specification exactly, with the seed tables in
+``aly_arith_tables_pkg``, which ``scripts/gen_tables.py`` generates. Each
+has one register stage per step of the algorithm, and every data register
+loads only when the stage before it holds a valid input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - aly_rsqrt
+     - aly_recip
+   * - 1
+     - even normalization, a and E
+     - normalization, a and E
+   * - 2
+     - table lookup of T
+     - table lookup of T
+   * - 3
+     - t = floor(T² / 2^16)
+     - p and r
+   * - 4
+     - p and r
+     - Y
+   * - 5
+     - Y
+     -
+
+Two ranges differ from the numerical specification. The rsqrt mantissa Y
+lies in [2^15, 2^16], because Y = 2^15 occurs for inputs just below a power
+of four. The reciprocal mantissa lies in [2^16 − 1, 2^17], because
+Y = 2^16 − 1 occurs for inputs just below a power of two. Both fit the
+stated port widths. Over every value of the retained mantissa bits, the
+largest relative error is 2^−13.39 for the reciprocal square root and
+2^−13.89 for the reciprocal.
+
+Verification
+------------
+
+The unit was simulated with every output field compared bit for bit against
+a Python model of the arithmetic above and against NumPy, for random, identical-
+column and saturated channels, linear jobs, aborted jobs, random input
+gaps, output backpressure and a gate that opens on 70% of cycles, in both
+builds, and with a reset in mid-traffic followed by new jobs. With both
+inputs always valid and G = 2, the large build accepted one decomposition
+every 6.0 cycles, and with G = 12 it took 2.1 cycles per RE.

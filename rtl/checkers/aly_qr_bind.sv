@@ -1,0 +1,31 @@
+// Checker binds for the QR unit
+
+bind aly_qr aly_qr_checker #(
+    .NUM_LAYERS  (NUM_LAYERS),
+    .NUM_ANTENNAS(NUM_ANTENNAS),
+    .RESULT_DEPTH(RESULT_DEPTH)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .gate_open       (gate_open),
+    .busy            (busy),
+    .cfg_all_job     (cfg_all_job),
+    .rd_qr_chan_valid(rd_qr_chan_valid),
+    .rd_qr_chan_ready(rd_qr_chan_ready),
+    .rd_qr_chan_item (rd_qr_chan_item),
+    .rd_qr_re_valid  (rd_qr_re_valid),
+    .rd_qr_re_ready  (rd_qr_re_ready),
+    .rd_qr_re_item   (rd_qr_re_item),
+    .qr_disp_valid   (qr_disp_valid),
+    .qr_disp_ready   (qr_disp_ready),
+    .qr_disp_item    (qr_disp_item),
+    .head_valid      (head_valid),
+    .head_ctx        (head.triangle.hdr.ctx),
+    .head_marker     (head.triangle.hdr.marker),
+    .head_release    (head_release),
+    .head_discard    (u_rotate.discard),
+    .step_valid      (step_valid),
+    .step_first      (step_first),
+    .step_last       (step_last),
+    .result_count    (u_result.count_q)
+);

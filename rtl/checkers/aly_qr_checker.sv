@@ -1,0 +1,216 @@
+// QR unit checker
+
+module aly_qr_checker
+  import aly_pkg::*;
+  import aly_qr_pkg::*;
+#(
+    parameter int unsigned NUM_LAYERS = LAYERS_MAX,
+    parameter int unsigned NUM_ANTENNAS = ANTENNAS_MAX,
+    parameter int unsigned RESULT_DEPTH = 16,
+    localparam int unsigned BEATS = (NUM_ANTENNAS + NUM_LAYERS + BEAT_ROWS - 1) / BEAT_ROWS,
+    localparam int unsigned COUNT_W = $clog2(RESULT_DEPTH + 1)
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      gate_open,
+    input logic                      busy,
+    input job_t       [ NUM_CTX-1:0] cfg_all_job,
+    input logic                      rd_qr_chan_valid,
+    input logic                      rd_qr_chan_ready,
+    input chan_item_t                rd_qr_chan_item,
+    input logic                      rd_qr_re_valid,
+    input logic                      rd_qr_re_ready,
+    input re_item_t                  rd_qr_re_item,
+    input logic                      qr_disp_valid,
+    input logic                      qr_disp_ready,
+    input rot_item_t                 qr_disp_item,
+    input logic                      head_valid,
+    input ctx_t                      head_ctx,
+    input logic                      head_marker,
+    input logic                      head_release,
+    input logic                      head_discard,
+    input logic       [NUM_LAYERS:0] step_valid,
+    input logic       [NUM_LAYERS:0] step_first,
+    input logic       [NUM_LAYERS:0] step_last,
+    input logic       [ COUNT_W-1:0] result_count
+);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+
+  a_chan_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_qr_chan_valid && !rd_qr_chan_ready |=> rd_qr_chan_valid && $stable(
+      rd_qr_chan_item
+  ))
+  else $error("aly_qr: channel producer changed a held item");
+
+  a_re_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_qr_re_valid && !rd_qr_re_ready |=> rd_qr_re_valid && $stable(
+      rd_qr_re_item
+  ))
+  else $error("aly_qr: RE producer changed a held item");
+
+  a_disp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_disp_valid && !qr_disp_ready |=> qr_disp_valid && $stable(
+      qr_disp_item
+  ))
+  else $error("aly_qr: rot item changed while stalled");
+
+  // no transfer on an edge the gated clock does not deliver
+  a_gate_chan :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_open |-> !rd_qr_chan_ready)
+  else $error("aly_qr: channel ready while the gate is closed");
+
+  a_gate_re :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_open |-> !rd_qr_re_ready)
+  else $error("aly_qr: RE ready while the gate is closed");
+
+  a_reset_chan :
+  assert property (@(posedge clk) !rst_n |-> !rd_qr_chan_ready && !rd_qr_re_ready && !qr_disp_valid)
+  else $error("aly_qr: handshake open during reset");
+
+  a_busy_output :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_disp_valid |-> busy)
+  else $error("aly_qr: output valid while not busy");
+
+  a_busy_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> busy)
+  else $error("aly_qr: result held while not busy");
+
+  // ---------------------------------------------------------------------------
+  // Decomposition pipeline
+
+  logic [3:0] since_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= 4'd15;
+    end else if (step_valid[0] && step_first[0]) begin
+      since_start_q <= 4'd1;
+    end else if (since_start_q != 4'd15) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  // the step scalars are held in single registers, so starts must keep their spacing
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid[0] && step_first[0] |-> since_start_q >= 4'(DECOMP_INTERVAL))
+  else $error("aly_qr: decompositions started closer than the interval");
+
+  for (genvar step = 0; step <= NUM_LAYERS; step++) begin : g_step
+    logic [3:0] beat_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q <= '0;
+      end else if (step_valid[step]) begin
+        beat_q <= step_last[step] ? '0 : beat_q + 1'b1;
+      end
+    end
+
+    a_beats :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_valid[step] |-> (step_first[step] == (beat_q == '0))
+        && (step_last[step] == (beat_q == 4'(BEATS - 1))))
+    else $error("aly_qr: step %0d item is not %0d contiguous beats", step, BEATS);
+
+    a_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_valid[step] && !step_last[step] |=> step_valid[step])
+    else $error("aly_qr: step %0d beats not contiguous", step);
+  end
+
+  a_result_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) result_count <= COUNT_W'(RESULT_DEPTH))
+  else $error("aly_qr: result queue overflow");
+
+  // ---------------------------------------------------------------------------
+  // RE pairing
+
+  job_t re_job;
+  logic re_qr;
+  assign re_job = cfg_all_job[rd_qr_re_item.hdr.ctx];
+  assign re_qr  = job_needs_qr(re_job);
+
+  a_head_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_qr_re_valid && re_qr && head_valid |-> head_ctx == rd_qr_re_item.hdr.ctx)
+  else $error("aly_qr: head of the result queue belongs to another job");
+
+  // a job that ends normally consumes every group before its marker
+  a_no_leftover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_discard |-> rd_qr_re_item.hdr.status == STATUS_ABORTED)
+  else $error("aly_qr: groups left over at the end of a job that was not aborted");
+
+  a_discard_group :
+  assert property (@(posedge clk) disable iff (!rst_n) head_discard |-> head_valid && !head_marker)
+  else $error("aly_qr: a marker was discarded as a group");
+
+  a_release_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) head_release |-> head_valid)
+  else $error("aly_qr: release without a head");
+
+  // every RE item leaves once, in order
+  typedef struct packed {
+    logic marker;
+    ctx_t ctx;
+    subcarrier_t subcarrier;
+  } order_t;
+
+  order_t order_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (rd_qr_re_valid && rd_qr_re_ready) begin
+        order_q.push_back({rd_qr_re_item.hdr.marker, rd_qr_re_item.hdr.ctx, rd_qr_re_item.subcarrier
+                          });
+      end
+      if (qr_disp_valid && qr_disp_ready) begin
+        if (order_q.size() == 0) begin
+          $error("aly_qr: rot item without an RE item");
+        end else begin
+          if (order_q[0] != {qr_disp_item.hdr.marker, qr_disp_item.hdr.ctx, qr_disp_item.subcarrier}) begin
+            $error("aly_qr: rot item out of order");
+          end
+          void'(order_q.pop_front());
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Datapath activity, reported at the end of a run
+
+  longint unsigned cycles_q;
+  longint unsigned beat_cycles_q;
+  longint unsigned rotate_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_q <= 0;
+      beat_cycles_q <= 0;
+      rotate_cycles_q <= 0;
+    end else if (gate_open) begin
+      cycles_q <= cycles_q + 1;
+      beat_cycles_q <= beat_cycles_q + longint'($countones(step_valid));
+      rotate_cycles_q <= rotate_cycles_q + longint'(rd_qr_re_valid && rd_qr_re_ready);
+    end
+  end
+
+  final begin
+    if (cycles_q != 0) begin
+      $display(
+          "aly_qr_checker: %0d open cycles, decomposition beat duty %0.3f, RE accept duty %0.3f",
+          cycles_q, real'(beat_cycles_q) / (real'(cycles_q) * real'(NUM_LAYERS + 1)),
+          real'(rotate_cycles_q) / real'(cycles_q));
+    end
+  end
+
+endmodule

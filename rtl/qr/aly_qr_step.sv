@@ -1,0 +1,575 @@
+// One sorted Gram-Schmidt step
+
+module aly_qr_step
+  import aly_pkg::*;
+  import aly_qr_pkg::*;
+#(
+    parameter int unsigned STEP = 0,
+    parameter int unsigned NUM_LAYERS = LAYERS_MAX,
+    parameter int unsigned NUM_ANTENNAS = ANTENNAS_MAX,
+    localparam int unsigned BEATS = (NUM_ANTENNAS + NUM_LAYERS + BEAT_ROWS - 1) / BEAT_ROWS
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     in_valid,
+    input  logic     in_first,
+    input  logic     in_last,
+    input  qr_beat_t in_beat,
+    input  qr_meta_t in_meta,
+    output logic     out_valid,
+    output logic     out_first,
+    output logic     out_last,
+    output qr_beat_t out_beat,
+    output qr_meta_t out_meta,
+    output logic     busy
+);
+
+  // working columns, column pairs and output columns of this step
+  localparam int unsigned WORKING = NUM_LAYERS - STEP;
+  localparam int unsigned PAIRS = (WORKING * (WORKING - 1) / 2 > 0) ? WORKING * (WORKING - 1) / 2 : 1;
+  localparam int unsigned REMAIN = (WORKING > 1) ? WORKING - 1 : 1;
+  localparam int unsigned ANT_BEATS = NUM_ANTENNAS / BEAT_ROWS;
+  localparam int unsigned SLOT_W = (WORKING > 1) ? $clog2(WORKING) : 1;
+  localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+
+  // rows wait for the scalars; sized for one beat per cycle
+  localparam int unsigned ROW_DEPTH = BEATS + 12;
+  localparam int unsigned ROW_PTR_W = $clog2(ROW_DEPTH);
+  localparam int unsigned META_DEPTH = 4;
+  localparam int unsigned R_ROW = (STEP < LAYERS_MAX - 1) ? STEP : 0;
+
+  localparam int unsigned XPROD_W = RSQRT_IN_W + RSQRT_MANT_W;
+  localparam int unsigned GPROD_W = GRAM_W + RSQRT_MANT_W;
+  localparam int unsigned INV_SHIFT_W = INV_W + 10;
+  localparam logic [RSQRT_IN_W-1:0] X_MAX = '1;
+  localparam tri_t DIAG_MIN = tri_t'(1 << TRI_FRAC);
+  localparam inv_t INV_MAX = inv_t'(1 << INV_FRAC);
+
+  // position of a column pair in the Gram registers
+  function automatic int unsigned pair_index(int unsigned low, int unsigned high);
+    return low * (2 * WORKING - low - 1) / 2 + high - low - 1;
+  endfunction
+
+  // item flags, latched on the first beat
+  logic item_active_q;
+  logic [WORKING-1:0] item_slot_en_q;
+  logic item_marker_q;
+  logic in_active;
+  logic [WORKING-1:0] in_slot_en;
+  logic in_marker;
+
+  always_comb begin
+    if (in_first) begin
+      in_marker = in_meta.hdr.marker;
+      in_active = !in_meta.hdr.marker && (layer_count_t'(STEP) < in_meta.layers);
+      for (int slot = 0; slot < WORKING; slot++) begin
+        in_slot_en[slot] = in_active && (layer_count_t'(STEP + slot) < in_meta.layers);
+      end
+    end else begin
+      in_marker  = item_marker_q;
+      in_active  = item_active_q;
+      in_slot_en = item_slot_en_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_active_q  <= 1'b0;
+      item_slot_en_q <= '0;
+      item_marker_q  <= 1'b0;
+    end else if (in_valid && in_first) begin
+      item_active_q  <= in_active;
+      item_slot_en_q <= in_slot_en;
+      item_marker_q  <= in_marker;
+    end
+  end
+
+  // Gram accumulation
+
+  logic signed [PROD_W-1:0] norm_prod_g1[BEAT_ROWS][WORKING];
+  logic signed [PROD_W-1:0] cross_re_g1[BEAT_ROWS][PAIRS];
+  logic signed [PROD_W-1:0] cross_im_g1[BEAT_ROWS][PAIRS];
+  logic g1_valid_q;
+  logic g1_first_q;
+  logic g1_last_q;
+  logic g1_active_q;
+  logic [WORKING-1:0] g1_slot_en_q;
+
+  logic signed [ACC_W-1:0] norm_acc_g2[WORKING];
+  logic signed [ACC_W-1:0] cross_re_g2[PAIRS];
+  logic signed [ACC_W-1:0] cross_im_g2[PAIRS];
+  logic g2_done_q;
+  logic g2_active_q;
+  logic [WORKING-1:0] g2_slot_en_q;
+
+  // form the products of one beat
+  for (genvar row = 0; row < BEAT_ROWS; row++) begin : g_gram_row
+    for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm
+      always_ff @(posedge clk) begin
+        if (in_valid && in_slot_en[slot]) begin
+          norm_prod_g1[row][slot] <= PROD_W'(in_beat.entry[row][slot].re * in_beat.entry[row][slot].re)
+              + PROD_W'(in_beat.entry[row][slot].im * in_beat.entry[row][slot].im);
+        end
+      end
+    end
+
+    for (genvar low = 0; low < WORKING; low++) begin : g_low
+      for (genvar high = low + 1; high < WORKING; high++) begin : g_high
+        always_ff @(posedge clk) begin
+          if (in_valid && in_slot_en[high]) begin
+            cross_re_g1[row][pair_index(
+                low, high
+            )] <= PROD_W'(in_beat.entry[row][low].re * in_beat.entry[row][high].re) +
+                PROD_W'(in_beat.entry[row][low].im * in_beat.entry[row][high].im);
+            cross_im_g1[row][pair_index(
+                low, high
+            )] <= PROD_W'(in_beat.entry[row][low].re * in_beat.entry[row][high].im) -
+                PROD_W'(in_beat.entry[row][low].im * in_beat.entry[row][high].re);
+          end
+        end
+      end
+    end
+  end
+
+  if (WORKING == 1) begin : g_no_pair
+    for (genvar row = 0; row < BEAT_ROWS; row++) begin : g_row
+      assign cross_re_g1[row][0] = '0;
+      assign cross_im_g1[row][0] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid_q <= 1'b0;
+      g1_first_q <= 1'b0;
+      g1_last_q <= 1'b0;
+      g1_active_q <= 1'b0;
+      g1_slot_en_q <= '0;
+      g2_done_q <= 1'b0;
+      g2_active_q <= 1'b0;
+      g2_slot_en_q <= '0;
+    end else begin
+      g1_valid_q <= in_valid;
+      g1_first_q <= in_valid && in_first;
+      g1_last_q  <= in_valid && in_last;
+      if (in_valid) begin
+        g1_active_q  <= in_active;
+        g1_slot_en_q <= in_slot_en;
+      end
+      g2_done_q <= g1_valid_q && g1_last_q;
+      if (g1_valid_q && g1_last_q) begin
+        g2_active_q  <= g1_active_q;
+        g2_slot_en_q <= g1_slot_en_q;
+      end
+    end
+  end
+
+  // accumulate over the beats of one item
+  for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm_acc
+    always_ff @(posedge clk) begin
+      if (g1_valid_q && g1_slot_en_q[slot]) begin
+        norm_acc_g2[slot] <= (g1_first_q ? ACC_W'(0) : norm_acc_g2[slot])
+            + ACC_W'(norm_prod_g1[0][slot]) + ACC_W'(norm_prod_g1[1][slot]);
+      end
+    end
+  end
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_cross_acc
+    always_ff @(posedge clk) begin
+      if (g1_valid_q && g1_active_q && (WORKING > 1)) begin
+        cross_re_g2[pair] <= (g1_first_q ? ACC_W'(0) : cross_re_g2[pair])
+            + ACC_W'(cross_re_g1[0][pair]) + ACC_W'(cross_re_g1[1][pair]);
+        cross_im_g2[pair] <= (g1_first_q ? ACC_W'(0) : cross_im_g2[pair])
+            + ACC_W'(cross_im_g1[0][pair]) + ACC_W'(cross_im_g1[1][pair]);
+      end
+    end
+  end
+
+  // Selection
+
+  logic [RSQRT_IN_W-1:0] norm_s1[WORKING];
+  gram_cplx_t gram_s1[PAIRS];
+  logic s1_done_q;
+  logic s1_active_q;
+  logic [WORKING-1:0] s1_slot_en_q;
+
+  logic [RSQRT_IN_W-1:0] norm_s2;
+  gram_cplx_t [REMAIN-1:0] gram_s2;
+  logic [SLOT_W-1:0] pivot_s2;
+  logic s2_done_q;
+  logic s2_active_q;
+
+  logic [WORKING-1:0] win;
+  logic [SLOT_W-1:0] pivot;
+  gram_cplx_t [REMAIN-1:0] gram_row;
+
+  // round norms to the rsqrt input and Gram entries to 12 fraction bits
+  for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm_round
+    logic signed [ACC_W-1:0] rounded;
+    assign rounded = (norm_acc_g2[slot] + ACC_W'(1 << 5)) >>> 6;
+
+    always_ff @(posedge clk) begin
+      if (g2_done_q && g2_slot_en_q[slot]) begin
+        norm_s1[slot] <= (rounded > ACC_W'(X_MAX)) ? X_MAX : RSQRT_IN_W'(rounded);
+      end
+    end
+  end
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_gram_round
+    always_ff @(posedge clk) begin
+      if (g2_done_q && g2_active_q && (WORKING > 1)) begin
+        gram_s1[pair].re <= GRAM_W'((cross_re_g2[pair] + ACC_W'(1 << 11)) >>> 12);
+        gram_s1[pair].im <= GRAM_W'((cross_im_g2[pair] + ACC_W'(1 << 11)) >>> 12);
+      end
+    end
+  end
+
+  // pick the smallest norm, ties to the lowest slot
+  always_comb begin
+    for (int slot = 0; slot < WORKING; slot++) begin
+      win[slot] = s1_slot_en_q[slot];
+      for (int other = 0; other < WORKING; other++) begin
+        if (other < slot && s1_slot_en_q[other] && !(norm_s1[slot] < norm_s1[other])) begin
+          win[slot] = 1'b0;
+        end
+        if (other > slot && s1_slot_en_q[other] && (norm_s1[other] < norm_s1[slot])) begin
+          win[slot] = 1'b0;
+        end
+      end
+    end
+    pivot = '0;
+    for (int slot = WORKING - 1; slot >= 0; slot--) begin
+      if (win[slot]) begin
+        pivot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  // Gram row of the pivot against the remaining slots
+  always_comb begin
+    gram_row = '0;
+    for (int out_slot = 0; out_slot < REMAIN; out_slot++) begin
+      for (int slot = 0; slot < WORKING; slot++) begin
+        if (pivot == SLOT_W'(slot)) begin
+          for (int other = 0; other < WORKING; other++) begin
+            if (other == ((out_slot < slot) ? out_slot : out_slot + 1)) begin
+              if (slot < other) begin
+                gram_row[out_slot] = gram_s1[pair_index(slot, other)];
+              end else if (other < slot) begin
+                gram_row[out_slot].re = gram_s1[pair_index(other, slot)].re;
+                gram_row[out_slot].im = -gram_s1[pair_index(other, slot)].im;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_done_q <= 1'b0;
+      s1_active_q <= 1'b0;
+      s1_slot_en_q <= '0;
+      s2_done_q <= 1'b0;
+      s2_active_q <= 1'b0;
+    end else begin
+      s1_done_q <= g2_done_q;
+      if (g2_done_q) begin
+        s1_active_q  <= g2_active_q;
+        s1_slot_en_q <= g2_slot_en_q;
+      end
+      s2_done_q <= s1_done_q;
+      if (s1_done_q) begin
+        s2_active_q <= s1_active_q;
+      end
+    end
+  end
+
+  // The pivot registers are read again when the rsqrt returns, 5 cycles on.
+  // Starts are at least 6 cycles apart, so the next pivot cannot overwrite them first.
+  always_ff @(posedge clk) begin
+    if (s1_done_q && s1_active_q) begin
+      pivot_s2 <= pivot;
+      norm_s2  <= norm_s1[pivot];
+      gram_s2  <= gram_row;
+    end
+  end
+
+  // Reciprocal square root of the pivot norm
+
+  logic rsqrt_out_valid;
+  logic [RSQRT_MANT_W-1:0] rsqrt_mant;
+  logic signed [ARITH_EXP_W-1:0] rsqrt_exp;
+  logic [RSQRT_LATENCY-1:0] wait_done_q;
+  logic [RSQRT_LATENCY-1:0] wait_active_q;
+
+  aly_rsqrt u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_done_q && s2_active_q),
+      .in_value (norm_s2),
+      .out_valid(rsqrt_out_valid),
+      .out_mant (rsqrt_mant),
+      .out_exp  (rsqrt_exp)
+  );
+
+  // carry markers and idle steps past the rsqrt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_done_q   <= '0;
+      wait_active_q <= '0;
+    end else begin
+      wait_done_q   <= {wait_done_q[RSQRT_LATENCY-2:0], s2_done_q};
+      wait_active_q <= {wait_active_q[RSQRT_LATENCY-2:0], s2_done_q && s2_active_q};
+    end
+  end
+
+  // Scalars of the step
+
+  logic signed [XPROD_W-1:0] diag_prod_p1;
+  logic signed [GPROD_W-1:0] proj_re_p1[REMAIN];
+  logic signed [GPROD_W-1:0] proj_im_p1[REMAIN];
+  logic [RSQRT_MANT_W-1:0] mant_p1;
+  logic [4:0] exp_p1;
+  inv_t inv_p1;
+  logic [SLOT_W-1:0] pivot_p1;
+  logic p1_done_q;
+  logic p1_active_q;
+
+  tri_t diag_p2;
+  proj_cplx_t [REMAIN-1:0] proj_p2;
+  logic [RSQRT_MANT_W-1:0] mant_p2;
+  logic [4:0] exp_p2;
+  inv_t inv_p2;
+  logic [SLOT_W-1:0] pivot_p2;
+  logic p2_done_q;
+  logic p2_active_q;
+
+  logic [4:0] rsqrt_shift;
+  logic [INV_SHIFT_W-1:0] inv_rounded;
+
+  assign rsqrt_shift = 5'(rsqrt_exp);
+  assign inv_rounded = INV_SHIFT_W'((INV_SHIFT_W'(rsqrt_mant) << 10)
+      + ((rsqrt_shift == 0) ? '0 : INV_SHIFT_W'(1) << (rsqrt_shift - 1)) >> rsqrt_shift);
+
+  // multiply by the rsqrt mantissa
+  always_ff @(posedge clk) begin
+    if (rsqrt_out_valid) begin
+      diag_prod_p1 <= XPROD_W'({1'b0, norm_s2}) * XPROD_W'({1'b0, rsqrt_mant});
+      for (int out_slot = 0; out_slot < REMAIN; out_slot++) begin
+        proj_re_p1[out_slot] <= GPROD_W'(gram_s2[out_slot].re) * GPROD_W'({1'b0, rsqrt_mant});
+        proj_im_p1[out_slot] <= GPROD_W'(gram_s2[out_slot].im) * GPROD_W'({1'b0, rsqrt_mant});
+      end
+      mant_p1  <= rsqrt_mant;
+      exp_p1   <= rsqrt_shift;
+      inv_p1   <= (inv_rounded > INV_SHIFT_W'(INV_MAX)) ? INV_MAX : inv_t'(inv_rounded);
+      pivot_p1 <= pivot_s2;
+    end
+  end
+
+  // round the diagonal and the projections
+  wide_t diag_rounded;
+  assign diag_rounded = saturate(round_shift(wide_t'(diag_prod_p1), 16 + 32'(exp_p1)), TRI_W);
+
+  always_ff @(posedge clk) begin
+    if (p1_done_q && p1_active_q) begin
+      diag_p2 <= (diag_rounded < wide_t'(DIAG_MIN)) ? DIAG_MIN : tri_t'(diag_rounded);
+      for (int out_slot = 0; out_slot < REMAIN; out_slot++) begin
+        proj_p2[out_slot].re <= proj_t'(saturate(
+            round_shift(wide_t'(proj_re_p1[out_slot]), 7 + 32'(exp_p1)), PROJ_W
+        ));
+        proj_p2[out_slot].im <= proj_t'(saturate(
+            round_shift(wide_t'(proj_im_p1[out_slot]), 7 + 32'(exp_p1)), PROJ_W
+        ));
+      end
+      mant_p2  <= mant_p1;
+      exp_p2   <= exp_p1;
+      inv_p2   <= inv_p1;
+      pivot_p2 <= pivot_p1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_done_q   <= 1'b0;
+      p1_active_q <= 1'b0;
+      p2_done_q   <= 1'b0;
+      p2_active_q <= 1'b0;
+    end else begin
+      p1_done_q <= wait_done_q[RSQRT_LATENCY-1];
+      if (wait_done_q[RSQRT_LATENCY-1]) begin
+        p1_active_q <= wait_active_q[RSQRT_LATENCY-1];
+      end
+      p2_done_q <= p1_done_q;
+      if (p1_done_q) begin
+        p2_active_q <= p1_active_q;
+      end
+    end
+  end
+
+  // Per-item state
+
+  logic meta_out_valid;
+  qr_meta_t meta_head;
+  qr_meta_t meta_next;
+
+  aly_fifo #(
+      .WIDTH($bits(qr_meta_t)),
+      .DEPTH(META_DEPTH)
+  ) u_meta_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid && in_first),
+      .in_ready (),
+      .in_data  (in_meta),
+      .out_valid(meta_out_valid),
+      .out_ready(p2_done_q),
+      .out_data (meta_head),
+      .count    ()
+  );
+
+  // record the pivot column and the row of R
+  always_comb begin
+    meta_next = meta_head;
+    if (p2_active_q) begin
+      for (int slot = 0; slot < WORKING; slot++) begin
+        if (pivot_p2 == SLOT_W'(slot)) begin
+          meta_next.perm[STEP] = meta_head.slot_layer[slot];
+        end
+      end
+      meta_next.r_diag[STEP] = diag_p2;
+      meta_next.r_diag_inv[STEP] = inv_p2;
+      for (int out_slot = 0; out_slot + 1 < WORKING; out_slot++) begin
+        for (int slot = 0; slot < WORKING; slot++) begin
+          if (slot == ((SLOT_W'(out_slot) < pivot_p2) ? out_slot : out_slot + 1)) begin
+            meta_next.slot_layer[out_slot] = meta_head.slot_layer[slot];
+            if (STEP < LAYERS_MAX - 1) begin
+              for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+                if (meta_head.slot_layer[slot] == layer_t'(layer)) begin
+                  meta_next.r_row[R_ROW][layer].re = tri_t
+                      '(saturate(round_shift(wide_t'(proj_p2[out_slot].re), WORK_FRAC - TRI_FRAC),
+                                 TRI_W));
+                  meta_next.r_row[R_ROW][layer].im = tri_t
+                      '(saturate(round_shift(wide_t'(proj_p2[out_slot].im), WORK_FRAC - TRI_FRAC),
+                                 TRI_W));
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The next step takes out_meta with the first output beat, 5 cycles after it loads,
+  // and the next item loads it no sooner than 6 cycles later.
+  always_ff @(posedge clk) begin
+    if (p2_done_q) begin
+      out_meta <= meta_next;
+    end
+  end
+
+  // Row buffer
+
+  logic [ROW_PTR_W-1:0] row_write_ptr_q;
+  logic [ROW_PTR_W-1:0] row_read_ptr_q;
+  logic row_write;
+  logic row_read;
+  qr_beat_t beat_u0;
+
+  logic seq_busy_q;
+  logic [BEAT_W-1:0] seq_beat_q;
+  logic seq_marker_q;
+  logic seq_beat;
+  logic seq_first;
+  logic seq_last;
+  logic seq_marker;
+
+  assign row_write  = in_valid && !in_marker;
+
+  // replay the beats once the scalars are ready
+  assign seq_first  = p2_done_q;
+  assign seq_beat   = p2_done_q || seq_busy_q;
+  assign seq_last   = seq_beat && (seq_beat_q == BEAT_W'(BEATS - 1));
+  assign seq_marker = p2_done_q ? meta_head.hdr.marker : seq_marker_q;
+  assign row_read   = seq_beat && !seq_marker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_write_ptr_q <= '0;
+      row_read_ptr_q <= '0;
+      seq_busy_q <= 1'b0;
+      seq_beat_q <= '0;
+      seq_marker_q <= 1'b0;
+    end else begin
+      if (row_write) begin
+        row_write_ptr_q <= (row_write_ptr_q == ROW_PTR_W'(ROW_DEPTH - 1)) ? '0 : row_write_ptr_q + 1'b1;
+      end
+      if (row_read) begin
+        row_read_ptr_q <= (row_read_ptr_q == ROW_PTR_W'(ROW_DEPTH - 1)) ? '0 : row_read_ptr_q + 1'b1;
+      end
+      if (seq_beat) begin
+        seq_busy_q <= !seq_last;
+        seq_beat_q <= seq_last ? '0 : seq_beat_q + 1'b1;
+      end
+      if (p2_done_q) begin
+        seq_marker_q <= meta_head.hdr.marker;
+      end
+    end
+  end
+
+  aly_ram_1r1w #(
+      .DEPTH(ROW_DEPTH),
+      .WIDTH($bits(qr_beat_t))
+  ) u_row_ram (
+      .clk         (clk),
+      .write_enable(row_write),
+      .write_addr  (row_write_ptr_q),
+      .write_data  (in_beat),
+      .read_enable (row_read),
+      .read_addr   (row_read_ptr_q),
+      .read_data   (beat_u0)
+  );
+
+  // Update pass
+
+  logic [WORKING-1:0] seq_slot_en;
+  logic update_busy;
+
+  // slots that hold columns of the item being replayed
+  always_comb begin
+    for (int slot = 0; slot < WORKING; slot++) begin
+      seq_slot_en[slot] = p2_active_q && (layer_count_t'(STEP + slot) < meta_head.layers);
+    end
+  end
+
+  aly_qr_update #(
+      .STEP      (STEP),
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_update (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (seq_beat),
+      .in_first  (seq_first),
+      .in_last   (seq_last),
+      .in_antenna(!seq_marker && ((p2_done_q ? '0 : seq_beat_q) < BEAT_W'(ANT_BEATS))),
+      .in_active (p2_active_q),
+      .in_slot_en(seq_slot_en),
+      .in_mant   (mant_p2),
+      .in_exp    (exp_p2),
+      .in_pivot  (pivot_p2),
+      .in_proj   (proj_p2),
+      .row_beat  (beat_u0),
+      .out_valid (out_valid),
+      .out_first (out_first),
+      .out_last  (out_last),
+      .out_beat  (out_beat),
+      .busy      (update_busy)
+  );
+
+  assign busy = in_valid || g1_valid_q || g2_done_q || s1_done_q || s2_done_q
+      || (wait_done_q != '0) || p1_done_q || p2_done_q || meta_out_valid || seq_busy_q
+      || update_busy;
+
+endmodule
