@@ -88,7 +88,8 @@ Ports
      - 32-bit address, 256-bit data, 4-bit ID
      - AXI4 memory port (AW, W, B, AR, R channels)
 
-All outputs are driven from flops or from constants. All AXI signal names
+All outputs are driven from flops or from constants, except the s_axil
+READY outputs, which are a flop ANDed with the synchronized reset. All AXI signal names
 follow the AXI specification with the prefix of their interface, for example
 ``m_axi_arvalid`` and ``s_axil_wstrb``.
 
@@ -204,7 +205,7 @@ reads of them return zero. Bits not listed read as zero and ignore writes.
      - ERROR_INFO
      - RO
      - 0
-     - last record with a status other than OK: [2:0] status, [15:8] field code, [21:16] ring slot
+     - last record with a status other than OK: [2:0] status, [15:8] field code (kept for a job that failed validation, whatever its final status), [21:16] ring slot
    * - 0x050
      - NOISE_FLOOR
      - RW
@@ -219,7 +220,7 @@ reads of them return zero. Bits not listed read as zero and ignore writes.
      - PM_CTRL
      - RW
      - 0x12
-     - [1:0] ENGINE_MODE (0 load-driven, 1 one engine, 2 all engines), [4] GATE_EN: clock gates may close
+     - [1:0] ENGINE_MODE (0 load-driven, 1 one engine, 2 all engines, 3 reserved and treated as 2), [4] GATE_EN: clock gates may close
    * - 0x064
      - PM_IDLE
      - RW
@@ -530,8 +531,9 @@ ABORTED, INVALID, WRITE_ERROR, READ_ERROR, and FLAGS reports all of them.
 A record is written only after the B responses of all the job's LLR writes,
 and COMP_WR advances and DONE is set only after the record's own B response.
 When you have read records, write COMP_RD with the count consumed. A COMP_RD
-write is accepted only if it moves the index forward and not past COMP_WR;
-any other write changes nothing and sets COMP_ERROR.
+write is accepted only if it does not move the index backward or past
+COMP_WR. A write of the current value is accepted and changes nothing. Any
+other write changes nothing and sets COMP_ERROR.
 
 A job starts, or is rejected as INVALID, only while (JOB_SEQ − COMP_RD) mod
 128 is below 64. That count includes jobs started whose records are not yet
@@ -552,7 +554,8 @@ two records is requested only when both have credit.
 A paced job's symbol header and channel block are read once the first record
 of that symbol has credit, so you must write them before crediting the
 symbol's first record. Jobs without PACED neither wait for nor take credit.
-Credit is cleared when an abort completes.
+Credit is cleared when an abort completes. An INPUT_CREDIT write in that
+same cycle sets the credit to the written value.
 
 Completion and interrupts
 -------------------------
