@@ -210,7 +210,7 @@ reads of them return zero. Bits not listed read as zero and ignore writes.
      - NOISE_FLOOR
      - RW
      - 0x00E2_0001
-     - [15:0] mantissa, [23:16] exponent (two's complement); smallest noise variance used
+     - [15:0] mantissa, [23:16] exponent (two's complement); smallest noise variance used (see Noise floor)
    * - 0x054
      - LLR_CLIP
      - RW
@@ -526,7 +526,8 @@ written since reset, which is also the job's sequence number.
      - zero
 
 When several conditions hold, STATUS reports the most severe, in the order
-ABORTED, INVALID, WRITE_ERROR, READ_ERROR, and FLAGS reports all of them.
+ABORTED, INVALID, WRITE_ERROR, READ_ERROR, and FLAGS reports all of them,
+except that an aborted job does not report a read error in FLAGS[8].
 
 A record is written only after the B responses of all the job's LLR writes,
 and COMP_WR advances and DONE is set only after the record's own B response.
@@ -556,6 +557,16 @@ of that symbol has credit, so you must write them before crediting the
 symbol's first record. Jobs without PACED neither wait for nor take credit.
 Credit is cleared when an abort completes. An INPUT_CREDIT write in that
 same cycle sets the credit to the written value.
+
+Noise floor
+-----------
+
+Samples are scaled by 1/σ into an 18-bit format with 9 fraction bits, so a
+normalized sample saturates at 256 times the noise standard deviation. At
+high SNR the sum of several layers then clips and detection degrades. Set
+NOISE_FLOOR to about 10^−3 of the mean received power per antenna, which
+caps the SNR that the detector sees at 30 dB. A zero or tiny noise variance
+in a header is then replaced by the floor.
 
 Completion and interrupts
 -------------------------

@@ -115,7 +115,8 @@ zero is treated as one.
 6. Y = min(floor(T · r / 2^17), 2^17).
 7. E = 31 − n.
 
-The result is 1/X ≈ Y · 2^(−17−E), with Y in [2^16 − 1, 2^17].
+The result is 1/X ≈ Y · 2^(−17−E), with Y in [2^16 − 1, 2^17]. The relative
+error is below 2^−13.
 
 Input normalization
 -------------------
@@ -126,7 +127,8 @@ the header fields of ``interface.rst``:
 
 1. The noise variance σ² = NOISE_MANT · 2^NOISE_EXP is compared with the
    NOISE_FLOOR register value F_MANT · 2^F_EXP, and the larger is kept as
-   (m, e). A floor mantissa of zero counts as one. A noise mantissa of zero
+   (m, e), the noise variance when the two are equal. A floor mantissa of
+   zero counts as one. A noise mantissa of zero
    always loses, so a zeroed header takes the floor.
 2. With p = e mod 2 (0 or 1, also for negative e) and e' = e − p, the
    rsqrt input is X = m · 2^p, giving (Y, E).
@@ -260,8 +262,8 @@ symbol energy that the augmentation added:
 
   m = d − Σ over the 2L dimensions of ENERGY_m(a),
 
-where ENERGY_m(a) = rnd(64 · a² · c_m²) is exact for the four constants
-c_m² above (a table of integers in dist_t units) and m is signed.
+where ENERGY_m(a) is 64 · a² · c_m² rounded half up to an integer (a table
+in dist_t units) and m is signed.
 
 For every layer l and bit b of the job, in natural layer order,
 
