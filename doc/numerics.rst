@@ -223,9 +223,9 @@ component of the rotated RE at that position, less the interference of the
 symbols already chosen and less the diagonal term for a, all in the
 fixed-point arithmetic of ``units/aly_kb.rst``. The child's distance is
 sat(d + Δ(e)), where Δ(e) is the rounded square of e and is nondecreasing
-in |e|.
+in ``|e|``.
 
-Child order. The children of one parent are ranked by |e| computed
+Child order. The children of one parent are ranked by ``|e|`` computed
 exactly, ties going to the smaller a. On a uniform grid this is the
 Schnorr-Euchner order: the nearest point, then a zigzag about the
 residual. Where the residual lies exactly between two points, the smaller

@@ -110,7 +110,8 @@ module aly_qr_rotate
         if (head_marker) begin
           accept_pass = stage_free && credit;
         end else begin
-          discard = 1'b1;
+          // wait until stage A has taken the head's triangle
+          discard = stage_free;
         end
       end else if (head_usable) begin
         if (head_marker) begin

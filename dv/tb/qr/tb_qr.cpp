@@ -1,0 +1,770 @@
+// aly_qr testbench
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <vector>
+
+#include "Vtb_qr_top.h"
+#include "aly_qr.h"
+#include "tb_unit.h"
+
+namespace {
+
+constexpr int kAntennas = 8;
+constexpr int kLayersMax = 4;
+constexpr int kContexts = 8;
+constexpr int kOffDiag = 6;
+constexpr int kStatusOk = 0;
+constexpr int kStatusAborted = 4;
+constexpr int32_t kFullScale = (1 << 17) - 1;
+constexpr int kIdleLimit = 20000;
+
+int32_t saturate18(double value) {
+  const double rounded = std::floor(value + 0.5);
+  return int32_t(std::max(-double(kFullScale), std::min(double(kFullScale), rounded)));
+}
+
+int32_t sign_extend(uint32_t value, int width) {
+  const uint32_t sign = 1u << (width - 1);
+  value &= (sign << 1) - 1;
+  return int32_t(value ^ sign) - int32_t(sign);
+}
+
+int off_index(int row, int col) { return row * (2 * kLayersMax - row - 1) / 2 + col - row - 1; }
+
+int gran_size(int gran) {
+  static const int sizes[4] = {2, 4, 6, 12};
+  return sizes[gran];
+}
+
+enum class Channel { kRandom, kIdentical, kSaturated };
+
+struct JobSpec {
+  int layers = 4;
+  int gran = 0;
+  bool linear = false;
+  int symbols = 1;
+  int subcarriers = 12;
+  Channel channel = Channel::kRandom;
+  double snr_db = 20.0;
+  // aborted jobs stop both streams early
+  bool aborted = false;
+  int groups_sent = 0;
+  int partial_columns = 0;
+  int res_sent = 0;
+};
+
+struct Header {
+  bool marker = false;
+  int status = kStatusOk;
+  int ctx = 0;
+  int symbol = 0;
+  bool first = false;
+  bool last = false;
+};
+
+struct ChanItem {
+  int job = 0;
+  Header hdr;
+  int group = 0;
+  int layer = 0;
+  bool layer_last = false;
+  std::array<int32_t, kAntennas> h_re{};
+  std::array<int32_t, kAntennas> h_im{};
+};
+
+struct ReItem {
+  int job = 0;
+  Header hdr;
+  int subcarrier = 0;
+  std::array<int32_t, kAntennas> y_re{};
+  std::array<int32_t, kAntennas> y_im{};
+  // index into groups_, or -1 for a zero payload
+  int group = -1;
+};
+
+struct Group {
+  int job = 0;
+  int layers = 0;
+  aly_model::ChannelGroup<int64_t> channel;
+  aly_model::QrResult<int64_t> qr;
+  // received samples and the rot output, per RE taken
+  std::vector<std::array<int32_t, 2 * kAntennas>> seen_in;
+  std::vector<std::array<int32_t, 2 * kLayersMax>> seen_y;
+  bool seen = false;
+  std::array<int, kLayersMax> perm{};
+  std::array<int32_t, kLayersMax> r_diag{};
+  std::array<int32_t, kLayersMax> r_diag_inv{};
+  std::array<int32_t, kOffDiag> r_off_re{};
+  std::array<int32_t, kOffDiag> r_off_im{};
+};
+
+// one output item as seen at the port
+struct RotItem {
+  Header hdr;
+  int field = 0;
+  int subcarrier = 0;
+  std::array<int, kLayersMax> perm{};
+  std::array<int32_t, kLayersMax> y_re{};
+  std::array<int32_t, kLayersMax> y_im{};
+  std::array<int32_t, kLayersMax> r_diag{};
+  std::array<int32_t, kLayersMax> r_diag_inv{};
+  std::array<int32_t, kOffDiag> r_off_re{};
+  std::array<int32_t, kOffDiag> r_off_im{};
+
+  bool operator==(const RotItem& other) const {
+    return hdr.marker == other.hdr.marker && hdr.status == other.hdr.status &&
+           hdr.ctx == other.hdr.ctx && hdr.symbol == other.hdr.symbol &&
+           hdr.first == other.hdr.first && hdr.last == other.hdr.last &&
+           field == other.field && subcarrier == other.subcarrier && perm == other.perm &&
+           y_re == other.y_re && y_im == other.y_im && r_diag == other.r_diag &&
+           r_diag_inv == other.r_diag_inv && r_off_re == other.r_off_re &&
+           r_off_im == other.r_off_im;
+  }
+};
+
+struct Pacing {
+  double chan_gap = 0.3;
+  double re_gap = 0.3;
+  double stall = 0.3;
+};
+
+class QrBench {
+ public:
+  QrBench(int argc, char** argv) : unit_(argc, argv) {}
+
+  int run() {
+    unit_.set_budget(3000000);
+    const int result = unit_.run({
+        {"qr_random", [this] { test_random(); }},
+        {"qr_identical", [this] { test_identical(); }},
+        {"qr_saturated", [this] { test_saturated(); }},
+        {"qr_linear", [this] { test_linear(); }},
+        {"qr_layers", [this] { test_layers(); }},
+        {"qr_abort", [this] { test_abort(); }},
+        {"qr_throughput", [this] { test_throughput(); }},
+        {"qr_reset", [this] { test_reset(); }},
+    });
+    write_dump();
+    return result;
+  }
+
+ private:
+  Vtb_qr_top& top() { return unit_.top(); }
+
+  JobSpec random_job(int layers_low, int layers_high) {
+    JobSpec job;
+    job.layers = int(unit_.range(layers_low, layers_high));
+    job.gran = int(unit_.range(0, 3));
+    job.symbols = int(unit_.range(1, 2));
+    job.subcarriers = 12 * int(unit_.range(1, 3));
+    static const double snrs[5] = {0.0, 10.0, 20.0, 30.0, 40.0};
+    job.snr_db = snrs[unit_.range(0, 4)];
+    return job;
+  }
+
+  void test_random() {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 14; ++i) jobs.push_back(random_job(2, 4));
+    run_jobs(jobs, Pacing{0.3, 0.3, 0.3});
+  }
+
+  void test_identical() {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 8; ++i) {
+      JobSpec job = random_job(2, 4);
+      job.channel = Channel::kIdentical;
+      jobs.push_back(job);
+    }
+    run_jobs(jobs, Pacing{0.2, 0.4, 0.2});
+  }
+
+  // Zero noise variance leaves every sample at full scale once it is
+  // normalized by the floor, so the unit sees saturated channels and REs.
+  void test_saturated() {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 8; ++i) {
+      JobSpec job = random_job(2, 4);
+      job.channel = Channel::kSaturated;
+      jobs.push_back(job);
+    }
+    run_jobs(jobs, Pacing{0.3, 0.2, 0.4});
+  }
+
+  void test_linear() {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 12; ++i) {
+      JobSpec job = random_job(1, 4);
+      if (i % 3 == 0) job.linear = true;
+      if (i % 3 == 1) job.layers = 1;
+      jobs.push_back(job);
+    }
+    run_jobs(jobs, Pacing{0.3, 0.3, 0.3});
+    int linear_res = 0;
+    for (const auto& item : expected_log_)
+      if (item.group < 0 && !item.hdr.marker) ++linear_res;
+    unit_.check(linear_res > 0, "no pass-through RE was checked");
+    unit_.note("%d pass-through REs checked", linear_res);
+
+    // pass-through rate with both inputs always valid
+    JobSpec linear;
+    linear.linear = true;
+    linear.symbols = 2;
+    linear.subcarriers = 144;
+    re_out_cycle_.clear();
+    std::vector<JobSpec> single = {linear};
+    run_jobs(single, Pacing{0.0, 0.0, 0.0});
+    if (!unit_.check(re_out_cycle_.size() > 250, "only %zu pass-through items timed",
+                     re_out_cycle_.size()))
+      return;
+    const double interval = double(re_out_cycle_[250] - re_out_cycle_[50]) / 200.0;
+    unit_.note("RESULT pass-through: %.3f cycles per item (limit 1)", interval);
+    unit_.check(interval <= 1.0 + 1e-9, "pass-through takes %.3f cycles per item", interval);
+  }
+
+  void test_layers() {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 12; ++i) jobs.push_back(random_job(2, 3));
+    run_jobs(jobs, Pacing{0.2, 0.2, 0.5});
+  }
+
+  void test_abort() {
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 12; ++i) {
+      JobSpec job = random_job(2, 4);
+      if (i % 2 == 1) {
+        const int groups = job.symbols * job.subcarriers / gran_size(job.gran);
+        job.aborted = true;
+        job.groups_sent = int(unit_.range(0, groups - 1));
+        job.partial_columns = int(unit_.range(0, job.layers - 1));
+        job.res_sent = int(unit_.range(0, job.symbols * job.subcarriers - 1));
+      }
+      jobs.push_back(job);
+    }
+    run_jobs(jobs, Pacing{0.3, 0.3, 0.3});
+  }
+
+  // reset in mid-traffic, then new jobs on the same contexts
+  void test_reset() {
+    for (int round = 0; round < 3 && !unit_.stopped(); ++round) {
+      std::vector<JobSpec> jobs;
+      for (int i = 0; i < 6; ++i) jobs.push_back(random_job(2, 4));
+      run_jobs(jobs, Pacing{0.2, 0.2, 0.3}, unit_.range(20, 600));
+    }
+    std::vector<JobSpec> jobs;
+    for (int i = 0; i < 6; ++i) jobs.push_back(random_job(1, 4));
+    run_jobs(jobs, Pacing{0.2, 0.2, 0.3});
+  }
+
+  // Keep both inputs valid and the output ready, then time the channel
+  // columns in the middle of a long G = 2 job.
+  void test_throughput() {
+    JobSpec job;
+    job.layers = 4;
+    job.gran = 0;
+    job.symbols = 1;
+    job.subcarriers = 600;
+    job.snr_db = 20.0;
+    std::vector<JobSpec> jobs = {job};
+    run_jobs(jobs, Pacing{0.0, 0.0, 0.0});
+    const int groups = int(group_accept_cycle_.size());
+    if (!unit_.check(groups >= 300, "only %d groups timed", groups)) return;
+    const int first = 50;
+    const int last = 250;
+    const double interval =
+        double(group_accept_cycle_[last] - group_accept_cycle_[first]) / (last - first);
+    const double per_re =
+        double(re_out_cycle_[2 * last] - re_out_cycle_[2 * first]) / (2 * (last - first));
+    unit_.note("RESULT decomposition interval at G = 2: %.3f cycles (limit 6)", interval);
+    unit_.note("RESULT rot items at G = 2: %.3f cycles per RE", per_re);
+    unit_.check(interval <= 6.0 + 1e-9, "decomposition interval %.3f cycles exceeds 6", interval);
+  }
+
+  // build the streams of every job and the expected rot items
+  void build_streams(const std::vector<JobSpec>& jobs) {
+    for (int j = 0; j < int(jobs.size()); ++j) {
+      const JobSpec& spec = jobs[j];
+      const int ctx = j % kContexts;
+      const int g = gran_size(spec.gran);
+      const bool needs_qr = !spec.linear && spec.layers != 1;
+      const int groups_per_symbol = spec.subcarriers / g;
+      const int total_groups = spec.symbols * groups_per_symbol;
+      const int total_res = spec.symbols * spec.subcarriers;
+      const int groups_sent = spec.aborted ? spec.groups_sent : total_groups;
+      const int res_sent = spec.aborted ? spec.res_sent : total_res;
+      std::vector<int> group_ids(total_groups, -1);
+      std::vector<aly_model::ChannelGroup<int64_t>> channels(total_groups);
+
+      // channel groups, column by column
+      for (int index = 0; index < total_groups; ++index) {
+        const int symbol = index / groups_per_symbol;
+        const int in_symbol = index % groups_per_symbol;
+        Group group;
+        group.job = j;
+        group.layers = spec.layers;
+        group.channel.antennas = kAntennas;
+        group.channel.layers = spec.layers;
+        make_channel(spec, group.channel);
+        channels[index] = group.channel;
+        const bool complete = index < groups_sent;
+        const int columns =
+            complete ? spec.layers : (index == groups_sent ? spec.partial_columns : 0);
+        for (int layer = 0; layer < columns; ++layer) {
+          ChanItem item;
+          item.job = j;
+          item.hdr.ctx = ctx;
+          item.hdr.symbol = symbol;
+          item.hdr.first = in_symbol == 0 && layer == 0;
+          item.hdr.last = in_symbol == groups_per_symbol - 1 && layer == spec.layers - 1;
+          item.group = in_symbol;
+          item.layer = layer;
+          item.layer_last = layer == spec.layers - 1;
+          for (int a = 0; a < kAntennas; ++a) {
+            item.h_re[a] = int32_t(group.channel.h_re[a][layer]);
+            item.h_im[a] = int32_t(group.channel.h_im[a][layer]);
+          }
+          chan_items_.push_back(item);
+        }
+        if (complete && needs_qr) {
+          std::array<int, 4> mods{};
+          group.qr = aly_model::qr_decompose<int64_t>(group.channel, mods);
+          group_ids[index] = int(groups_.size());
+          groups_.push_back(group);
+        }
+      }
+      ChanItem chan_marker;
+      chan_marker.job = j;
+      chan_marker.hdr = {true, spec.aborted ? kStatusAborted : kStatusOk, ctx,
+                         spec.symbols - 1, false, false};
+      chan_items_.push_back(chan_marker);
+
+      // REs, then the marker
+      for (int index = 0; index < res_sent; ++index) {
+        const int symbol = index / spec.subcarriers;
+        const int subcarrier = index % spec.subcarriers;
+        const int group_index = symbol * groups_per_symbol + subcarrier / g;
+        ReItem item;
+        item.job = j;
+        item.hdr.ctx = ctx;
+        item.hdr.symbol = symbol;
+        item.hdr.first = subcarrier == 0;
+        item.hdr.last = subcarrier == spec.subcarriers - 1;
+        item.subcarrier = subcarrier;
+        item.group = group_ids[group_index];
+        make_re(spec, item, channels[group_index]);
+        re_items_.push_back(item);
+      }
+      if (spec.aborted)
+        unit_.note("job %d aborted: %d of %d groups, %d more columns, %d of %d REs, G = %d", j,
+                   groups_sent, total_groups, spec.partial_columns, res_sent, total_res, g);
+      ReItem re_marker;
+      re_marker.job = j;
+      re_marker.hdr = chan_marker.hdr;
+      re_items_.push_back(re_marker);
+    }
+  }
+
+  // channel of one group in noise units, 9 fraction bits
+  void make_channel(const JobSpec& spec, aly_model::ChannelGroup<int64_t>& channel) {
+    const double scale = 512.0 * std::pow(10.0, spec.snr_db / 20.0) / std::sqrt(2.0);
+    const int twin_a = int(unit_.range(0, spec.layers - 1));
+    int twin_b = int(unit_.range(0, spec.layers - 2));
+    if (twin_b >= twin_a) ++twin_b;
+    for (int layer = 0; layer < spec.layers; ++layer) {
+      for (int a = 0; a < kAntennas; ++a) {
+        if (spec.channel == Channel::kSaturated) {
+          channel.h_re[a][layer] = unit_.chance(0.5) ? kFullScale : -kFullScale;
+          channel.h_im[a][layer] = unit_.chance(0.5) ? kFullScale : -kFullScale;
+        } else {
+          channel.h_re[a][layer] = saturate18(unit_.gauss() * scale);
+          channel.h_im[a][layer] = saturate18(unit_.gauss() * scale);
+        }
+      }
+    }
+    if (spec.channel == Channel::kIdentical && spec.layers > 1) {
+      for (int a = 0; a < kAntennas; ++a) {
+        channel.h_re[a][twin_b] = channel.h_re[a][twin_a];
+        channel.h_im[a][twin_b] = channel.h_im[a][twin_a];
+      }
+    }
+  }
+
+  // received RE: random QPSK to 256-QAM points through the channel plus noise
+  void make_re(const JobSpec& spec, ReItem& item, const aly_model::ChannelGroup<int64_t>& h) {
+    if (spec.channel == Channel::kSaturated) {
+      for (int a = 0; a < kAntennas; ++a) {
+        item.y_re[a] = unit_.chance(0.5) ? kFullScale : -kFullScale;
+        item.y_im[a] = unit_.chance(0.5) ? kFullScale : -kFullScale;
+      }
+      return;
+    }
+    const int points = 2 << unit_.range(0, 3);
+    const double c = std::sqrt(3.0 / (2.0 * (points * points - 1)));
+    std::array<double, kLayersMax> x_re{};
+    std::array<double, kLayersMax> x_im{};
+    for (int l = 0; l < spec.layers; ++l) {
+      x_re[l] = c * double(2 * unit_.range(0, points - 1) - (points - 1));
+      x_im[l] = c * double(2 * unit_.range(0, points - 1) - (points - 1));
+    }
+    for (int a = 0; a < kAntennas; ++a) {
+      double re = 512.0 * (unit_.gauss() / std::sqrt(2.0));
+      double im = 512.0 * (unit_.gauss() / std::sqrt(2.0));
+      for (int l = 0; l < spec.layers; ++l) {
+        re += double(h.h_re[a][l]) * x_re[l] - double(h.h_im[a][l]) * x_im[l];
+        im += double(h.h_re[a][l]) * x_im[l] + double(h.h_im[a][l]) * x_re[l];
+      }
+      item.y_re[a] = saturate18(re);
+      item.y_im[a] = saturate18(im);
+    }
+  }
+
+  RotItem expected_item(const ReItem& re) {
+    RotItem item;
+    item.hdr = re.hdr;
+    item.subcarrier = re.subcarrier;
+    if (re.group < 0 || re.hdr.marker) return item;
+    const Group& group = groups_[re.group];
+    aly_model::Received<int64_t> received;
+    for (int a = 0; a < kAntennas; ++a) {
+      received.y_re[a] = re.y_re[a];
+      received.y_im[a] = re.y_im[a];
+    }
+    const auto vector = aly_model::qr_rotate<int64_t>(group.qr, received);
+    for (int k = 0; k < group.layers; ++k) {
+      item.perm[k] = group.qr.perm[k];
+      item.y_re[k] = int32_t(vector.y_re[k]);
+      item.y_im[k] = int32_t(vector.y_im[k]);
+      item.r_diag[k] = int32_t(vector.r_diag[k]);
+      item.r_diag_inv[k] = int32_t(vector.r_diag_inv[k]);
+      for (int c = k + 1; c < group.layers; ++c) {
+        item.r_off_re[off_index(k, c)] = int32_t(vector.r_re[k][c]);
+        item.r_off_im[off_index(k, c)] = int32_t(vector.r_im[k][c]);
+      }
+    }
+    return item;
+  }
+
+  RotItem read_output() {
+    RotItem item;
+    item.hdr.marker = top().rot_marker;
+    item.hdr.status = top().rot_status;
+    item.hdr.ctx = top().rot_ctx;
+    item.hdr.symbol = top().rot_symbol;
+    item.hdr.first = top().rot_symbol_first;
+    item.hdr.last = top().rot_symbol_last;
+    item.field = top().rot_field;
+    item.subcarrier = top().rot_subcarrier;
+    for (int k = 0; k < kLayersMax; ++k) {
+      item.perm[k] = top().rot_perm[k];
+      item.y_re[k] = sign_extend(top().rot_y_re[k], 20);
+      item.y_im[k] = sign_extend(top().rot_y_im[k], 20);
+      item.r_diag[k] = sign_extend(top().rot_r_diag[k], 20);
+      item.r_diag_inv[k] = int32_t(top().rot_r_diag_inv[k]);
+    }
+    for (int i = 0; i < kOffDiag; ++i) {
+      item.r_off_re[i] = sign_extend(top().rot_r_off_re[i], 20);
+      item.r_off_im[i] = sign_extend(top().rot_r_off_im[i], 20);
+    }
+    return item;
+  }
+
+  static void describe(const RotItem& item, char* text, size_t size) {
+    std::snprintf(text, size,
+                  "hdr(m%d s%d c%d sym%d f%d l%d fld%d) sc%d perm %d%d%d%d y0 (%d,%d) y3 (%d,%d) "
+                  "diag %d %d %d %d inv %d %d %d %d off01 (%d,%d) off23 (%d,%d)",
+                  item.hdr.marker, item.hdr.status, item.hdr.ctx, item.hdr.symbol,
+                  item.hdr.first, item.hdr.last, item.field, item.subcarrier, item.perm[0],
+                  item.perm[1], item.perm[2], item.perm[3], item.y_re[0], item.y_im[0],
+                  item.y_re[3], item.y_im[3], item.r_diag[0], item.r_diag[1], item.r_diag[2],
+                  item.r_diag[3], item.r_diag_inv[0], item.r_diag_inv[1], item.r_diag_inv[2],
+                  item.r_diag_inv[3], item.r_off_re[0], item.r_off_im[0], item.r_off_re[5],
+                  item.r_off_im[5]);
+  }
+
+  void drive_chan(const ChanItem* item) {
+    top().chan_valid = item != nullptr;
+    const ChanItem blank;
+    const ChanItem& source = item ? *item : blank;
+    top().chan_marker = source.hdr.marker;
+    top().chan_status = source.hdr.status;
+    top().chan_ctx = source.hdr.ctx;
+    top().chan_symbol = source.hdr.symbol;
+    top().chan_symbol_first = source.hdr.first;
+    top().chan_symbol_last = source.hdr.last;
+    top().chan_group = source.group;
+    top().chan_layer = source.layer;
+    top().chan_layer_last = source.layer_last;
+    for (int a = 0; a < kAntennas; ++a) {
+      top().chan_h_re[a] = uint32_t(source.h_re[a]) & 0x3FFFF;
+      top().chan_h_im[a] = uint32_t(source.h_im[a]) & 0x3FFFF;
+    }
+  }
+
+  void drive_re(const ReItem* item) {
+    top().re_valid = item != nullptr;
+    const ReItem blank;
+    const ReItem& source = item ? *item : blank;
+    top().re_marker = source.hdr.marker;
+    top().re_status = source.hdr.status;
+    top().re_ctx = source.hdr.ctx;
+    top().re_symbol = source.hdr.symbol;
+    top().re_symbol_first = source.hdr.first;
+    top().re_symbol_last = source.hdr.last;
+    top().re_subcarrier = source.subcarrier;
+    for (int a = 0; a < kAntennas; ++a) {
+      top().re_y_re[a] = uint32_t(source.y_re[a]) & 0x3FFFF;
+      top().re_y_im[a] = uint32_t(source.y_im[a]) & 0x3FFFF;
+    }
+  }
+
+  void load_context(int ctx, const JobSpec& spec) {
+    top().ctx_det_linear[ctx] = spec.linear;
+    top().ctx_layers[ctx] = spec.layers;
+    top().ctx_gran[ctx] = spec.gran;
+  }
+
+  // Run the jobs through the unit. A context is loaded for a job only after
+  // the previous job on that tag has left the output, because the context
+  // table holds a job unchanged until its completion.
+  void run_jobs(const std::vector<JobSpec>& jobs, const Pacing& pacing, int64_t stop_after = -1) {
+    archive_groups();
+    chan_items_.clear();
+    re_items_.clear();
+    build_streams(jobs);
+    top().gate_open = 1;
+    top().rot_ready = 0;
+    drive_chan(nullptr);
+    drive_re(nullptr);
+    for (int c = 0; c < kContexts; ++c) load_context(c, JobSpec());
+    unit_.reset(int(unit_.range(2, 8)));
+    unit_.check(!top().chan_ready && !top().re_ready && !top().rot_valid,
+                "readies or rot_valid high right after reset");
+
+    std::array<int, kContexts> loaded{};
+    loaded.fill(-1);
+    std::vector<bool> job_done(jobs.size(), false);
+    size_t chan_next = 0;
+    size_t re_next = 0;
+    size_t out_next = 0;
+    bool chan_presenting = false;
+    bool re_presenting = false;
+    bool was_stalled = false;
+    RotItem stalled_item;
+    int idle = 0;
+    int jobs_done = 0;
+    uint64_t start = unit_.cycle();
+
+    while (out_next < re_items_.size() && !unit_.stopped()) {
+      // Reset in mid-traffic: every ready and rot_valid must be low while
+      // rst_n is, and the items in flight are lost.
+      if (stop_after >= 0 && int64_t(unit_.cycle() - start) >= stop_after) {
+        unit_.note("reset with %zu of %zu rot items out", out_next, re_items_.size());
+        top().rst_n = 0;
+        for (int i = 0; i < 4; ++i) {
+          unit_.eval();
+          unit_.check(!top().chan_ready && !top().re_ready && !top().rot_valid,
+                      "a ready or rot_valid is high during reset");
+          unit_.tick();
+        }
+        top().rst_n = 1;
+        unit_.eval();
+        return;
+      }
+
+      // load contexts in job order
+      for (int j = 0; j < int(jobs.size()); ++j) {
+        const int ctx = j % kContexts;
+        if (loaded[ctx] >= j) continue;
+        if (loaded[ctx] >= 0 && !job_done[loaded[ctx]]) continue;
+        if (j >= kContexts && !job_done[j - kContexts]) continue;
+        load_context(ctx, jobs[j]);
+        loaded[ctx] = j;
+      }
+
+      // present inputs, holding each until it is taken
+      if (!chan_presenting && chan_next < chan_items_.size() &&
+          loaded[chan_items_[chan_next].hdr.ctx] == chan_items_[chan_next].job &&
+          !unit_.chance(pacing.chan_gap))
+        chan_presenting = true;
+      if (!re_presenting && re_next < re_items_.size() &&
+          loaded[re_items_[re_next].hdr.ctx] == re_items_[re_next].job &&
+          !unit_.chance(pacing.re_gap))
+        re_presenting = true;
+      drive_chan(chan_presenting ? &chan_items_[chan_next] : nullptr);
+      drive_re(re_presenting ? &re_items_[re_next] : nullptr);
+      const bool ready = !unit_.chance(pacing.stall);
+      top().rot_ready = ready;
+      unit_.eval();
+      if (re_next > out_next)
+        unit_.check(top().busy, "busy low with %zu REs in the unit", re_next - out_next);
+
+      bool moved = false;
+      if (top().rot_valid) {
+        const RotItem seen = read_output();
+        if (was_stalled)
+          unit_.check(seen == stalled_item, "rot item changed while stalled");
+        if (ready) {
+          moved = true;
+          compare(seen, out_next);
+          re_out_cycle_.push_back(unit_.cycle() - start);
+          if (re_items_[out_next].hdr.marker) {
+            job_done[re_items_[out_next].job] = true;
+            ++jobs_done;
+            unit_.note("job %d (ctx %d) complete, %d of %zu", re_items_[out_next].job,
+                       re_items_[out_next].hdr.ctx, jobs_done, jobs.size());
+          }
+          ++out_next;
+          was_stalled = false;
+        } else {
+          was_stalled = true;
+          stalled_item = seen;
+        }
+      } else {
+        unit_.check(!was_stalled, "rot_valid dropped before the item was taken");
+        was_stalled = false;
+      }
+      if (chan_presenting && top().chan_ready) {
+        moved = true;
+        if (chan_items_[chan_next].layer_last && !chan_items_[chan_next].hdr.marker)
+          group_accept_cycle_.push_back(unit_.cycle() - start);
+        ++chan_next;
+        chan_presenting = false;
+      }
+      if (re_presenting && top().re_ready) {
+        moved = true;
+        ++re_next;
+        re_presenting = false;
+      }
+      idle = moved ? 0 : idle + 1;
+      if (idle > kIdleLimit) {
+        unit_.fail("no transfer for %d cycles: chan %zu/%zu, re %zu/%zu, rot %zu/%zu",
+                   kIdleLimit, chan_next, chan_items_.size(), re_next, re_items_.size(),
+                   out_next, re_items_.size());
+        break;
+      }
+      unit_.tick();
+    }
+
+    // The unit must go idle once everything has left.
+    drive_chan(nullptr);
+    drive_re(nullptr);
+    for (int i = 0; i < 20 && !unit_.stopped(); ++i) {
+      unit_.eval();
+      unit_.check(!top().rot_valid, "rot item beyond the last RE");
+      unit_.tick();
+    }
+    unit_.eval();
+    unit_.check(!top().busy, "busy still high after every item has left");
+    unit_.note("%zu rot items checked, %zu groups decomposed", out_next, groups_.size());
+  }
+
+  void compare(const RotItem& seen, size_t index) {
+    const ReItem& re = re_items_[index];
+    const RotItem expected = expected_item(re);
+    expected_log_.push_back(re);
+    if (!unit_.check(seen == expected, "rot item %zu (job %d, %s %d) differs", index, re.job,
+                     re.hdr.marker ? "marker" : "subcarrier", re.subcarrier)) {
+      char seen_text[512];
+      char expected_text[512];
+      describe(seen, seen_text, sizeof seen_text);
+      describe(expected, expected_text, sizeof expected_text);
+      unit_.note("seen     %s", seen_text);
+      unit_.note("expected %s", expected_text);
+    }
+
+    // keep what the port gave for the NumPy checks
+    if (re.group >= 0 && !re.hdr.marker) {
+      Group& group = groups_[re.group];
+      if (!group.seen) {
+        group.seen = true;
+        group.perm = seen.perm;
+        group.r_diag = seen.r_diag;
+        group.r_diag_inv = seen.r_diag_inv;
+        group.r_off_re = seen.r_off_re;
+        group.r_off_im = seen.r_off_im;
+      } else {
+        unit_.check(group.perm == seen.perm && group.r_diag == seen.r_diag &&
+                        group.r_off_re == seen.r_off_re && group.r_off_im == seen.r_off_im,
+                    "triangle changed within a group at rot item %zu", index);
+      }
+      std::array<int32_t, 2 * kLayersMax> y{};
+      for (int k = 0; k < kLayersMax; ++k) {
+        y[2 * k] = seen.y_re[k];
+        y[2 * k + 1] = seen.y_im[k];
+      }
+      group.seen_y.push_back(y);
+      std::array<int32_t, 2 * kAntennas> received{};
+      for (int a = 0; a < kAntennas; ++a) {
+        received[2 * a] = re.y_re[a];
+        received[2 * a + 1] = re.y_im[a];
+      }
+      group.seen_in.push_back(received);
+    }
+  }
+
+  // one JSON line per decomposition, with the values the port gave
+  void write_dump() {
+    if (unit_.dump_path().empty()) return;
+    FILE* file = std::fopen(unit_.dump_path().c_str(), "w");
+    if (!file) {
+      std::printf("FAIL cannot write %s\n", unit_.dump_path().c_str());
+      return;
+    }
+    archive_groups();
+    for (const Group& group : archive_) {
+      std::fprintf(file, "{\"layers\": %d, \"h\": [", group.layers);
+      for (int a = 0; a < kAntennas; ++a)
+        for (int l = 0; l < group.layers; ++l)
+          std::fprintf(file, "%s[%lld, %lld]", (a || l) ? ", " : "",
+                       (long long)group.channel.h_re[a][l], (long long)group.channel.h_im[a][l]);
+      std::fprintf(file, "], \"perm\": [%d, %d, %d, %d]", group.perm[0], group.perm[1],
+                   group.perm[2], group.perm[3]);
+      std::fprintf(file, ", \"r_diag\": [%d, %d, %d, %d]", group.r_diag[0], group.r_diag[1],
+                   group.r_diag[2], group.r_diag[3]);
+      std::fprintf(file, ", \"r_diag_inv\": [%d, %d, %d, %d], \"r_off\": [", group.r_diag_inv[0],
+                   group.r_diag_inv[1], group.r_diag_inv[2], group.r_diag_inv[3]);
+      for (int i = 0; i < kOffDiag; ++i)
+        std::fprintf(file, "%s[%d, %d]", i ? ", " : "", group.r_off_re[i], group.r_off_im[i]);
+      std::fprintf(file, "], \"res\": [");
+      for (size_t r = 0; r < group.seen_y.size(); ++r) {
+        std::fprintf(file, "%s{\"y\": [", r ? ", " : "");
+        for (int a = 0; a < kAntennas; ++a)
+          std::fprintf(file, "%s[%d, %d]", a ? ", " : "", group.seen_in[r][2 * a],
+                       group.seen_in[r][2 * a + 1]);
+        std::fprintf(file, "], \"y_rot\": [");
+        for (int k = 0; k < kLayersMax; ++k)
+          std::fprintf(file, "%s[%d, %d]", k ? ", " : "", group.seen_y[r][2 * k],
+                       group.seen_y[r][2 * k + 1]);
+        std::fprintf(file, "]}");
+      }
+      std::fprintf(file, "]}\n");
+    }
+    std::fclose(file);
+  }
+
+  // keep the decompositions that reached the port for the dump
+  void archive_groups() {
+    for (Group& group : groups_)
+      if (group.seen) archive_.push_back(group);
+    groups_.clear();
+  }
+
+  tb::Unit<Vtb_qr_top> unit_;
+  std::vector<Group> archive_;
+  std::vector<ChanItem> chan_items_;
+  std::vector<ReItem> re_items_;
+  std::vector<Group> groups_;
+  std::vector<ReItem> expected_log_;
+  std::vector<uint64_t> group_accept_cycle_;
+  std::vector<uint64_t> re_out_cycle_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  QrBench bench(argc, argv);
+  return bench.run();
+}

@@ -1,0 +1,130 @@
+#!/bin/sh
+# Build and run the unit testbenches: run_unit_tests.sh [name pattern]
+set -u
+pattern=${1:-.}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=$root/build/unit
+mkdir -p "$out"
+cd "$root"
+passed=0
+failed=0
+
+# fixed seeds of every unit test
+tests="
+arith arith_table   1 2
+arith arith_random  1 2 3
+arith arith_reset   1 2
+qr    qr_random     1 2 3
+qr    qr_identical  1 2
+qr    qr_saturated  1 2
+qr    qr_linear     1 2
+qr    qr_layers     1 2
+qr    qr_abort      1 2 3 4 5
+qr    qr_throughput 1
+qr    qr_reset      1 2
+kb    kb_random     1 2 3
+kb    kb_modulation 1 2
+kb    kb_corner     1 2
+kb    kb_tie        1 2
+kb    kb_mixed      1 2 3
+kb    kb_throughput 1
+kb    kb_reset      1 2
+"
+
+# RTL of one unit directory, as the large build lists it, with its checkers
+sources() {
+  echo rtl/pkg/aly_pkg.sv
+  grep "^rtl/$1/.*_pkg\.sv" rtl/large.f
+  grep "^rtl/common/" rtl/large.f
+  grep "^rtl/$1/" rtl/large.f | grep -v "_pkg\.sv"
+  for checker in aly_fifo_checker aly_ram_checker aly_stream_fork_checker \
+    aly_$2_checker aly_$2_bind aly_common_bind; do
+    echo "rtl/checkers/$checker.sv"
+  done
+  for extra in $3; do
+    echo "rtl/checkers/$extra.sv"
+  done
+}
+
+# build one testbench; a failed build counts as a failure of its tests
+build() {
+  name=$1
+  rtl_dir=$2
+  checker=$3
+  extra=$4
+  shift 4
+  echo "building $name into build/unit/$name"
+  list=$out/$name.f
+  sources "$rtl_dir" "$checker" "$extra" > "$list"
+  for file in $(cat "$list"); do
+    if [ ! -f "$file" ]; then
+      echo "missing source $file"
+      return 1
+    fi
+  done
+  verilator --cc --exe --build -j 2 --assert -DALY_ASSERT \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+    -f "$list" "dv/tb/$name/tb_${name}_top.sv" --top-module "tb_${name}_top" \
+    -CFLAGS "-O2 -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
+    --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
+  status=$?
+  if [ $status -ne 0 ]; then
+    tail -n 20 "$out/$name.build.log"
+    echo "build of $name failed, see build/unit/$name.build.log"
+  fi
+  return $status
+}
+
+# run one test on one seed; the QR tests also check their dump with NumPy
+run_one() {
+  name=$1
+  test=$2
+  seed=$3
+  log=$out/logs/${test}_$seed.log
+  dump=$out/logs/${test}_$seed.dump
+  binary=$out/$name/Vtb_$name
+  mkdir -p "$out/logs"
+  if [ ! -x "$binary" ]; then
+    echo "testbench binary $binary not built" > "$log"
+    status=1
+  else
+    timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+    status=$?
+    if [ $status -eq 0 ] && [ "$name" = qr ]; then
+      python3 dv/tb/qr/check_qr.py "$dump" >> "$log" 2>&1
+      status=$?
+    fi
+  fi
+  grep "RESULT" "$log" | sed "s/^/  $test $seed: /"
+  if [ $status -eq 0 ]; then
+    passed=$((passed + 1))
+    echo "PASS $test $seed"
+  else
+    failed=$((failed + 1))
+    reason=$(grep -m 1 "^FAIL" "$log")
+    echo "FAIL $test $seed: ${reason:-$(tail -n 1 "$log")}"
+  fi
+}
+
+for unit in arith qr kb; do
+  echo "$tests" | grep -q "^$unit .*$pattern" || continue
+  case $unit in
+    arith) build arith qr qr "" dv/tb/arith/tb_arith.cpp ;;
+    qr) build qr qr qr "" dv/tb/qr/tb_qr.cpp ;;
+    kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker" dv/tb/kb/tb_kb.cpp ;;
+  esac
+  echo "$tests" | while read -r name test seeds; do
+    [ "$name" = "$unit" ] || continue
+    echo "$test" | grep -q -- "$pattern" || continue
+    for seed in $seeds; do
+      echo "$name $test $seed"
+    done
+  done > "$out/$unit.runs"
+  while read -r name test seed; do
+    run_one "$name" "$test" "$seed"
+  done < "$out/$unit.runs"
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

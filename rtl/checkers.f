@@ -1,0 +1,24 @@
+rtl/checkers/aly_cfg_checker.sv
+rtl/checkers/aly_fifo_checker.sv
+rtl/checkers/aly_kb_array_checker.sv
+rtl/checkers/aly_kb_checker.sv
+rtl/checkers/aly_kb_level_checker.sv
+rtl/checkers/aly_lin_checker.sv
+rtl/checkers/aly_llr_checker.sv
+rtl/checkers/aly_mmse_checker.sv
+rtl/checkers/aly_pm_checker.sv
+rtl/checkers/aly_qr_checker.sv
+rtl/checkers/aly_ram_checker.sv
+rtl/checkers/aly_rd_checker.sv
+rtl/checkers/aly_stream_fork_checker.sv
+rtl/checkers/aly_wr_checker.sv
+rtl/checkers/aly_cfg_bind.sv
+rtl/checkers/aly_common_bind.sv
+rtl/checkers/aly_kb_bind.sv
+rtl/checkers/aly_lin_bind.sv
+rtl/checkers/aly_llr_bind.sv
+rtl/checkers/aly_mmse_bind.sv
+rtl/checkers/aly_pm_bind.sv
+rtl/checkers/aly_qr_bind.sv
+rtl/checkers/aly_rd_bind.sv
+rtl/checkers/aly_wr_bind.sv
