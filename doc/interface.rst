@@ -652,13 +652,17 @@ Reads use ARID 0 and writes AWID 0. Every burst is INCR with 32-byte beats
 AxPROT and AxQOS are zero and AxCACHE is 0b0011. At most 16 read bursts and
 16 write bursts are outstanding. A read burst is issued only when staging
 space for all its beats is reserved, so RREADY is high whenever a reset is not
-in progress. The first W beat of a burst is never sent before its AW
-handshake. BREADY is high whenever a reset is not in progress.
+in progress. A write burst is issued only when all its data is held. Its W
+beats are presented from the cycle after its AWVALID rises, without waiting
+for AWREADY, so a slave that waits for WVALID before raising AWREADY is
+served. BREADY is high whenever a reset is not in progress.
 
 Within a job, reads follow symbol order, and a symbol's channel block is
 read ahead of its REs. Reads of the next job can start while earlier jobs are
-still being detected. LLR writes and completion records are issued in job
-order on the one write ID, so they complete in order.
+still being detected. LLR writes are issued in job order and completion
+records are issued in job order, all on the one write ID, so they complete
+in the order issued. A record is issued after the B responses of its job's
+LLR writes, so LLR writes of later jobs can be issued before it.
 
 Performance
 -----------

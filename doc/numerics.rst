@@ -278,5 +278,6 @@ scale. The best entry is the valid entry with the smallest m, ties going to
 the lowest entry index. Every LLR has the sign of the best entry's bit (zero
 counts as either), and ``aly_llr`` asserts this.
 
-Bits of layers beyond the job's layer count are not written. For linear jobs
+A list with no valid entry gives zero for every LLR of the RE. Bits of
+layers beyond the job's layer count are not written. For linear jobs
 ``aly_llr`` passes the LLRs of ``aly_lin`` unchanged.

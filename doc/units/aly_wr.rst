@@ -1,0 +1,337 @@
+aly_wr
+======
+
+``aly_wr`` is the AXI4 write master at the end of the chain. It splits each
+RE's LLRs between the job's codewords, packs each codeword's bytes into
+256-bit beats at consecutive addresses from its LLR base, writes them in
+INCR bursts, and writes a completion record for every job once all of the
+job's LLR writes have been acknowledged. It reports each acknowledged
+record to ``aly_cfg``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``aly_wr``
+     - step control, burst FIFOs, job-end FIFO, ``busy``
+   * - ``aly_wr_demap``
+     - input register, layer-to-codeword demapping
+   * - ``aly_wr_packer``
+     - one per codeword: fill state, byte buffer, burst forming, 32-beat buffer
+   * - ``aly_wr_issue``
+     - AW register, burst choice, records waiting for responses, response tracking, ``wr_cfg_done``
+   * - ``aly_wr_wdata``
+     - write order, record beats, beat fetch, W register
+   * - ``aly_wr_pkg``
+     - types and sizes of the unit
+
+.. code-block:: text
+
+   llr_wr --> demap --> step control --+--> packer 0 --> burst FIFO 0 --+--> issue --> AW
+                                       +--> packer 1 --> burst FIFO 1 --+      |  ^
+                                       +--> job-end FIFO ---------------+      |  B
+                                                                               v
+                        packer beat buffers -----------------------------> wdata --> W
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+     - meaning
+   * - ``NUM_LAYERS``
+     - 4
+     - 2
+     - most layers in a job, and LLRs of layers at or above it are never read
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``
+     - in
+     - logic
+     - gated clock of the unit
+   * - ``rst_n``
+     - in
+     - logic
+     - synchronized reset, active low
+   * - ``gate_open``
+     - in
+     - logic
+     - registered gate state, which ``llr_wr_ready`` and ``m_axi_bready`` are ANDed with
+   * - ``busy``
+     - out
+     - logic
+     - bytes, beats, bursts, job ends or records are held, a write is outstanding, or an AXI valid or the done pulse is high
+   * - ``cfg_all_job``
+     - in
+     - ``job_t [NUM_CTX-1:0]``
+     - context table: ``layers``, ``two_cw``, ``mod0``, ``mod1``, ``llr_base0``, ``llr_base1``, ``job_tag``, ``seq``, ``slot``
+   * - ``cfg_wr_comp_base``
+     - in
+     - ``addr_t``
+     - COMP_BASE
+   * - ``cfg_wr_comp_slot``
+     - in
+     - ``logic [5:0]``
+     - records acknowledged since reset, modulo 64
+   * - ``llr_wr_valid``, ``llr_wr_ready``, ``llr_wr_item``
+     - in, out, in
+     - ``llr_item_t``
+     - LLRs of one RE, or a marker
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - master
+     -
+     - write channels of the memory port
+   * - ``wr_cfg_done_valid``, ``wr_cfg_done``
+     - out
+     - ``done_t``
+     - one-cycle pulse per acknowledged record, with its context and status
+
+Every AXI output is a register or a constant. AWID is 0, AWSIZE 5, AWBURST
+INCR, AWCACHE 0b0011, and AWLOCK, AWPROT and AWQOS are zero. BID is not
+used. A response is an error when BRESP is SLVERR or DECERR.
+
+Codeword demapping
+------------------
+
+The job's context gives the layer count L, TWO_CW and the modulations. Each
+RE contributes to each codeword the bytes of its layers in increasing
+order, and for each layer bits 0 to Qm − 1 of ``llr[layer]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TWO_CW
+     - layers of codeword 0
+     - layers of codeword 1
+     - bytes per RE
+   * - 0
+     - 0 to L − 1 at MOD0
+     - none
+     - L · Qm0 and 0
+   * - 1
+     - 0 to floor(L/2) − 1 at MOD0
+     - floor(L/2) to L − 1 at MOD1
+     - floor(L/2) · Qm0 and (L − floor(L/2)) · Qm1
+
+Other bytes of ``llr`` are ignored, as are ``subcarrier``, ``symbol`` and
+``symbol_first``. The unit places bytes purely by stream order, so it
+relies on the input holding exactly the job's REs in order.
+
+Packing and strobes
+-------------------
+
+Codeword c of a job writes its byte stream from LLR_BASEc, which must be
+32-byte aligned. Byte i of the stream goes to LLR_BASEc + i. The packer of each
+codeword holds the current beat of its stream, the fill point (the stream
+offset modulo 32 of the next byte) and the mark (the first byte of the beat
+not yet written).
+
+Beats are written on three occasions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - occasion
+     - beat written
+     - strobes
+   * - the RE fills the beat
+     - the full beat
+     - from the mark to byte 31
+   * - the item has ``symbol_last`` set
+     - the current beat, if it holds bytes not yet written
+     - from the mark to the fill point
+   * - a marker arrives
+     - the current beat, if it holds bytes not yet written
+     - from the mark to the fill point
+
+After a flush the mark moves to the fill point. After a full beat the next
+beat starts with the mark at byte 0 and the fill point after the bytes
+carried over.
+So every stream byte is strobed exactly once, the strobes of one write are
+contiguous, every write holds bytes of exactly one symbol of one codeword,
+and a beat that a symbol ends in part-way is written again later with the
+complementary strobes. Bytes outside the stream are never strobed. WDATA of
+unstrobed bytes is undefined. A job's last bytes are flushed by its marker,
+so an aborted job writes exactly the prefix it received.
+
+Burst formation
+---------------
+
+Each codeword forms bursts from its own beats in stream order. A burst is a
+run of consecutive beat addresses. It is closed, and queued for issue, when
+any of these holds:
+
+* it has 16 beats
+* its last beat is the last beat of a 4 KB page
+* a symbol end or a marker flushes the codeword
+
+A partial beat written at a flush is the last beat of its burst, and a flush
+with no open beats closes nothing.
+
+A burst is issued only after every beat it holds has been written into the
+codeword's beat buffer, so the unit never issues an AW whose data it does
+not hold. Because a burst ends at every partial beat, the complementary
+write of that beat starts a later burst at the same address.
+
+Ordering
+--------
+
+The order on the write channels follows these rules, which you can check
+from the ports alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - statement
+   * - stream order
+     - the writes of one codeword stream are issued in stream order
+   * - codewords of one job
+     - bursts of the two codewords of a job interleave, and when both have a burst ready they alternate
+   * - job order of LLR writes
+     - every LLR burst of a job is issued before any LLR burst of a later job
+   * - record after responses
+     - a job's record AW is issued only after the B responses of every write issued before it, which include all of that job's LLR writes
+   * - later jobs do not wait
+     - LLR bursts of later jobs can be issued while a record waits for responses, so a record can follow LLR writes of later jobs
+   * - record order
+     - records are issued in job order, and a waiting record is issued before any further LLR burst once its responses are in
+   * - data after address
+     - W beats follow the AW order, and the first W beat of a burst is presented no earlier than the cycle after its AW handshake
+   * - outstanding writes
+     - at most 16 writes have their AW issued and their B response not yet received
+   * - done
+     - ``wr_cfg_done_valid`` pulses in the cycle after the record's B handshake, once per job, in job order
+
+Completion records
+------------------
+
+A record is one full-strobe beat in the layout of the interface
+specification. Its fields come from the job's marker, the responses of its
+LLR writes and the context table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - TAG, sequence number, ring slot
+     - ``job_tag``, ``seq`` and ``slot`` of the context
+   * - STATUS
+     - ABORTED if the marker says ABORTED, else INVALID if it says INVALID, else WRITE_ERROR if any LLR write of the job had an error response, else READ_ERROR if the marker says READ_ERROR, else OK
+   * - FIELD
+     - the marker's field code when its status is INVALID, else zero
+   * - byte counts
+     - bytes of each codeword stream received for the job, all of them written (zero for codeword 1 of a one-codeword job)
+   * - FLAGS
+     - [8] marker status READ_ERROR, [9] an LLR write of the job had an error response, [10] marker status ABORTED
+
+An INVALID job has no LLR items, so it writes only its record. The record
+goes to cfg_wr_comp_base + 32 · ((cfg_wr_comp_slot + n) mod 64), where n is
+the number of records issued whose done pulse has not yet been given. This
+equals the job's sequence number modulo 64 as long as ``aly_cfg`` advances
+``cfg_wr_comp_slot`` on the clock edge that samples ``wr_cfg_done_valid``,
+and the bound checker asserts it. An error response to the record itself is
+not reported, and ``wr_cfg_done.status`` is the record's STATUS.
+
+Rates and buffers
+-----------------
+
+The unit takes one item per cycle. An item with ``symbol_last`` takes one
+more cycle for its flush, and a marker takes two (flush, then job end).
+The write channels carry one beat per cycle, so a four-layer 256-QAM job (32
+bytes per RE) runs at one RE per cycle with either one or two codewords,
+given enough outstanding writes to cover the response latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - size
+     - holds
+   * - beat buffer, per codeword
+     - 32 beats of 266 bits (data and the first and last strobed byte), 1R1W
+     - written beats until their W transfer, two full bursts
+   * - burst FIFO, per codeword
+     - 8
+     - closed bursts and job-end tokens
+   * - job-end FIFO
+     - 4
+     - marker status and byte counts of finished jobs
+   * - waiting records
+     - 8
+     - jobs whose record waits for responses
+   * - record FIFO
+     - 8
+     - record contents between AW and W
+   * - write order and response tags
+     - 16 each
+     - outstanding writes
+
+The step control stalls the input while either beat buffer, either burst
+FIFO or the job-end FIFO is full. Both codewords reach a job end in the same
+step, and a job end is passed to the issue stage only when it heads both
+burst FIFOs.
+
+Reset and gating
+----------------
+
+Reset empties every buffer, clears every count and drops every outstanding
+write, as the memory port's reset does on the other side. ``llr_wr_ready``
+and ``m_axi_bready`` are low while ``rst_n`` is low and rise no earlier than
+the first clock edge after its release. After that they are ANDed with
+``gate_open``, and ``m_axi_bready`` equals it. ``busy`` stays high while
+AWVALID or WVALID is high or a write is outstanding, so the gate cannot
+close under a handshake.
+
+Assertions
+----------
+
+``aly_wr_checker`` is bound to every instance by ``aly_wr_bind``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_aw_stable``, ``a_w_stable``
+     - AW and W hold their values until accepted
+   * - ``a_aw_fixed``
+     - AWID, AWSIZE, AWBURST, AWLOCK, AWCACHE, AWPROT and AWQOS
+   * - ``a_aw_shape``
+     - aligned, 1 to 16 beats, no 4 KB crossing
+   * - ``a_w_after_aw``
+     - no W beat before its burst's AW handshake
+   * - ``a_wlast``
+     - WLAST on exactly the last beat of each burst
+   * - ``a_strobe``
+     - no beat without strobes
+   * - ``a_outstanding``
+     - at most 16 writes outstanding
+   * - ``a_bready``, ``a_bready_open``, ``a_ready_gated``
+     - readies are low while ``gate_open`` is low, and BREADY is high while it is high
+   * - ``a_in_stable``
+     - a held input item does not change
+   * - ``a_done_after_b``
+     - every done pulse follows a B handshake
+   * - ``a_record_slot``
+     - the record slot equals the job's sequence number modulo 64
+   * - ``a_order_room``
+     - the write order FIFO never overflows
