@@ -214,7 +214,7 @@ from the ports alone.
    * - record order
      - records are issued in job order, and a waiting record is issued before any further LLR burst once its responses are in
    * - data after address
-     - W beats follow the AW order, and the first W beat of a burst is presented no earlier than the cycle after its AW handshake
+     - W beats follow the AW order, and the first W beat of a burst is presented no earlier than the cycle after its AWVALID rises, without waiting for AWREADY
    * - outstanding writes
      - at most 16 writes have their AW issued and their B response not yet received
    * - done
@@ -318,7 +318,7 @@ Assertions
    * - ``a_aw_shape``
      - aligned, 1 to 16 beats, no 4 KB crossing
    * - ``a_w_after_aw``
-     - no W beat before its burst's AW handshake
+     - no W beat before its burst's AWVALID has been presented
    * - ``a_wlast``
      - WLAST on exactly the last beat of each burst
    * - ``a_strobe``

@@ -39,8 +39,6 @@ module aly_wr_checker
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned LEN_DEPTH = 32;
   localparam int unsigned LEN_PTR_W = $clog2(LEN_DEPTH);
-
-  logic aw_fire;
   logic w_fire;
   logic b_fire;
   logic [COUNT_W-1:0] aw_count_q;
@@ -50,8 +48,6 @@ module aly_wr_checker
   logic [LEN_PTR_W-1:0] len_write_q;
   logic [LEN_PTR_W-1:0] len_read_q;
   logic [AXI_LEN_W-1:0] beat_q;
-
-  assign aw_fire = m_axi_awvalid && m_axi_awready;
 
   // a burst counts as presented from the first cycle of its AWVALID
   logic aw_held_q;
@@ -66,8 +62,8 @@ module aly_wr_checker
   end
 
   assign aw_new = m_axi_awvalid && !aw_held_q;
-  assign w_fire  = m_axi_wvalid && m_axi_wready;
-  assign b_fire  = m_axi_bvalid && m_axi_bready;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
 
   // count bursts and beats
   always_ff @(posedge clk or negedge rst_n) begin

@@ -55,7 +55,6 @@ module aly_wr_issue
   logic room;
   write_count_t aw_count_q;
   write_count_t b_count_q;
-  write_kind_e aw_kind_q;
   logic rr_q;
 
   logic waiting_push;
@@ -189,12 +188,10 @@ module aly_wr_issue
   always_ff @(posedge clk) begin
     if (record_go) begin
       m_axi_awaddr <= cfg_wr_comp_base + addr_t'({record_slot, BEAT_OFFSET_W'(0)});
-      m_axi_awlen <= '0;
-      aw_kind_q <= WRITE_RECORD;
+      m_axi_awlen  <= '0;
     end else if (burst_go) begin
       m_axi_awaddr <= {pack_issue_burst[burst_pick].addr, BEAT_OFFSET_W'(0)};
-      m_axi_awlen <= AXI_LEN_W'(pack_issue_burst[burst_pick].last_beat);
-      aw_kind_q <= burst_pick ? WRITE_CW1 : WRITE_CW0;
+      m_axi_awlen  <= AXI_LEN_W'(pack_issue_burst[burst_pick].last_beat);
     end
   end
 
