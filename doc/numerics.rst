@@ -199,7 +199,7 @@ Linear MMSE
 -----------
 
 ``aly_mmse`` forms G = H̃^H H̃ + I, inverts it through its Cholesky factor,
-and gives W = G^−1 H̃^H, μ_l = 1 − [G^−1]_ll and gain_l = 1 / [G^−1]_ll for
+and gives W = G^−1 H̃^H, held in factored form (``units/aly_mmse.rst``), μ_l = 1 − [G^−1]_ll and gain_l = 1 / [G^−1]_ll for
 every layer l of the job, in natural layer order. Every RE gets
 x̂ = W ỹ. The bit-true arithmetic is in ``units/aly_mmse.rst``.
 

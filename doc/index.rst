@@ -1,0 +1,21 @@
+Aylsham-LSD
+===========
+
+.. toctree::
+   :maxdepth: 1
+
+   interface
+   numerics
+   microarchitecture
+   units/aly_cfg
+   units/aly_pm
+   units/aly_rd
+   units/aly_qr
+   units/aly_mmse
+   units/aly_lin
+   units/aly_kb
+   units/aly_llr
+   units/aly_wr
+   verification
+   design_review
+   known_issues

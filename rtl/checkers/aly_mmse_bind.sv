@@ -1,0 +1,36 @@
+// Checker bind for aly_mmse
+
+bind aly_mmse aly_mmse_checker #(
+    .RESULT_DEPTH  (RESULT_DEPTH),
+    .GROUP_INTERVAL(aly_mmse_pkg::GROUP_INTERVAL)
+) u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .gate_open         (gate_open),
+    .busy              (busy),
+    .rd_mmse_chan_valid(rd_mmse_chan_valid),
+    .rd_mmse_chan_ready(rd_mmse_chan_ready),
+    .rd_mmse_chan_item (rd_mmse_chan_item),
+    .rd_mmse_re_valid  (rd_mmse_re_valid),
+    .rd_mmse_re_ready  (rd_mmse_re_ready),
+    .rd_mmse_re_item   (rd_mmse_re_item),
+    .mmse_lin_valid    (mmse_lin_valid),
+    .group_start       (step_start[0]),
+    .columns_push      (columns_push),
+    .columns_ready     (columns_ready),
+    .columns_read      (u_finish.pair_q != '0),
+    .columns_valid     (columns_valid),
+    .finish_push       (finish_push),
+    .marker_push       (marker_valid_q[PIPE_LATENCY-1]),
+    .result_push       (result_push),
+    .result_ready      (result_ready),
+    .result_valid      (result_valid),
+    .result_head_marker(result_head.marker),
+    .result_head_ctx   (result_head.ctx),
+    .reserved          (reserved_q),
+    .result_count      (result_count),
+    .re_active         (re_active),
+    .re_first          (re_first),
+    .apply_valid       (apply_valid),
+    .out_ready         (out_ready)
+);

@@ -1,0 +1,130 @@
+// aly_mmse checker
+
+module aly_mmse_checker
+  import aly_pkg::*;
+#(
+    parameter int unsigned RESULT_DEPTH = 11,
+    parameter int unsigned GROUP_INTERVAL = 6,
+    localparam int unsigned RESERVE_W = $clog2(RESULT_DEPTH + 1)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       gate_open,
+    input logic                       busy,
+    input logic                       rd_mmse_chan_valid,
+    input logic                       rd_mmse_chan_ready,
+    input chan_item_t                 rd_mmse_chan_item,
+    input logic                       rd_mmse_re_valid,
+    input logic                       rd_mmse_re_ready,
+    input re_item_t                   rd_mmse_re_item,
+    input logic                       mmse_lin_valid,
+    input logic                       group_start,
+    input logic                       columns_push,
+    input logic                       columns_ready,
+    input logic                       columns_read,
+    input logic                       columns_valid,
+    input logic                       finish_push,
+    input logic                       marker_push,
+    input logic                       result_push,
+    input logic                       result_ready,
+    input logic                       result_valid,
+    input logic                       result_head_marker,
+    input ctx_t                       result_head_ctx,
+    input logic       [RESERVE_W-1:0] reserved,
+    input logic       [RESERVE_W-1:0] result_count,
+    input logic                       re_active,
+    input logic                       re_first,
+    input logic                       apply_valid,
+    input logic                       out_ready
+);
+
+  logic [3:0] since_start_q;
+
+  // cycles since the last group entered the Cholesky steps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= 4'd15;
+    end else if (group_start) begin
+      since_start_q <= 4'd1;
+    end else if (since_start_q != 4'd15) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  // handshakes
+  a_chan_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_mmse_chan_ready |-> gate_open)
+  else $error("aly_mmse: channel ready while the gate is closed");
+
+  a_re_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_mmse_re_ready |-> gate_open)
+  else $error("aly_mmse: RE ready while the gate is closed");
+
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !rd_mmse_chan_ready && !rd_mmse_re_ready)
+  else $error("aly_mmse: input ready during reset");
+
+  a_chan_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_mmse_chan_valid && !rd_mmse_chan_ready |=> rd_mmse_chan_valid && $stable(
+      rd_mmse_chan_item
+  ))
+  else $error("aly_mmse: channel item changed while held");
+
+  a_re_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_mmse_re_valid && !rd_mmse_re_ready |=> rd_mmse_re_valid && $stable(
+      rd_mmse_re_item
+  ))
+  else $error("aly_mmse: RE item changed while held");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !mmse_lin_valid)
+  else $error("aly_mmse: output valid while not busy");
+
+  // static group schedule
+  a_group_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_start |-> since_start_q >= 4'(GROUP_INTERVAL))
+  else $error("aly_mmse: groups closer than the step interval");
+
+  a_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(finish_push && marker_push))
+  else $error("aly_mmse: group and marker reached the result FIFO together");
+
+  a_columns_head :
+  assert property (@(posedge clk) disable iff (!rst_n) columns_read |-> columns_valid)
+  else $error("aly_mmse: weight stage found no channel columns");
+
+  // FIFO reservations
+  a_columns_room :
+  assert property (@(posedge clk) disable iff (!rst_n) columns_push |-> columns_ready)
+  else $error("aly_mmse: channel column FIFO overflow");
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> result_ready)
+  else $error("aly_mmse: result FIFO overflow");
+
+  a_reserve_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reserved <= RESERVE_W'(RESULT_DEPTH)) && (reserved >= result_count))
+  else $error("aly_mmse: reservations disagree with the result FIFO");
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> out_ready)
+  else $error("aly_mmse: output FIFO overflow");
+
+  // stream pairing
+  a_group_for_re :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_mmse_re_valid && re_active && !rd_mmse_re_item.hdr.marker && re_first && result_valid
+      |-> !result_head_marker)
+  else $error("aly_mmse: RE of a job whose channel marker is at the head");
+
+  a_marker_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_mmse_re_valid && rd_mmse_re_ready && re_active && rd_mmse_re_item.hdr.marker
+      |-> result_head_ctx == rd_mmse_re_item.hdr.ctx)
+  else $error("aly_mmse: RE marker popped another job's channel marker");
+
+endmodule

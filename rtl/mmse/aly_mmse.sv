@@ -1,0 +1,365 @@
+// Linear MMSE equalizer
+
+module aly_mmse
+  import aly_pkg::*;
+  import aly_mmse_pkg::*;
+#(
+    parameter int unsigned NUM_LAYERS   = LAYERS_MAX,
+    parameter int unsigned NUM_ANTENNAS = ANTENNAS_MAX
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     gate_open,
+    output logic                     busy,
+    input  job_t       [NUM_CTX-1:0] cfg_all_job,
+    input  logic                     rd_mmse_chan_valid,
+    output logic                     rd_mmse_chan_ready,
+    input  chan_item_t               rd_mmse_chan_item,
+    input  logic                     rd_mmse_re_valid,
+    output logic                     rd_mmse_re_ready,
+    input  re_item_t                 rd_mmse_re_item,
+    output logic                     mmse_lin_valid,
+    input  logic                     mmse_lin_ready,
+    output eq_item_t                 mmse_lin_item
+);
+
+  // group pipeline from the final Gram issue to the result FIFO
+  localparam int unsigned PIPE_LATENCY = 4 + STEP_LATENCY * NUM_LAYERS + FINISH_LATENCY;
+  localparam int unsigned PAIRS = NUM_ANTENNAS / 2;
+  localparam int unsigned COLUMNS_DEPTH = (5 + STEP_LATENCY * NUM_LAYERS + PAIRS) / GROUP_INTERVAL + 1;
+  localparam int unsigned RESULT_DEPTH = (GROUP_INTERVAL + PIPE_LATENCY + GROUP_INTERVAL - 1) / GROUP_INTERVAL + 2;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned RESERVE_W = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned GAP_W = $clog2(GROUP_INTERVAL + 1);
+  localparam int unsigned INFLIGHT_W = 3;
+  // counts the REs of a group, up to twelve
+  localparam int unsigned GROUP_COUNT_W = 4;
+
+  logic alive_q;
+  logic port_open;
+
+  // channel side
+  job_t chan_job;
+  logic chan_active;
+  logic chan_first;
+  logic chan_marker;
+  logic [1:0] chan_issues;
+  logic chan_accept;
+  logic column_accept;
+  logic marker_accept;
+  logic [1:0] issue_left;
+  logic final_issue;
+  logic [GAP_W-1:0] gap_q;
+  logic [GAP_W-1:0] gap_now;
+  logic group_partial_q;
+  logic [RESERVE_W-1:0] reserved_q;
+  logic reserve_take;
+  logic reserve_free;
+
+  logic marker_valid_q[PIPE_LATENCY];
+  ctx_t marker_ctx_q[PIPE_LATENCY];
+
+  columns_t columns_in;
+  columns_t columns_head;
+  logic columns_push;
+  logic columns_pop;
+  logic columns_ready;
+  logic columns_valid;
+  logic [$clog2(COLUMNS_DEPTH+1)-1:0] columns_count;
+
+  logic step_start[NUM_LAYERS+1];
+  chol_state_t step_state[NUM_LAYERS+1];
+
+  logic finish_push;
+  group_result_t finish_result;
+  group_result_t result_in;
+  group_result_t result_head;
+  logic result_push;
+  logic result_ready;
+  logic result_valid;
+  logic result_pop;
+  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+
+  // RE side
+  job_t re_job;
+  logic re_active;
+  logic re_marker;
+  logic re_first;
+  logic [GROUP_COUNT_W-1:0] group_count_q;
+  logic credit_ok;
+  logic re_accept;
+  logic flush_pop;
+  logic [INFLIGHT_W-1:0] inflight;
+  group_context_t head_context;
+  logic apply_valid;
+  eq_item_t apply_item;
+  logic out_ready;
+  logic slot_free;
+  logic [OUT_COUNT_W-1:0] out_count;
+
+  // The gate is open during reset, so the inputs also wait for the first
+  // edge after reset to avoid a handshake that the unit does not see.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign port_open = gate_open && alive_q;
+
+  // job lookups
+  assign chan_job = cfg_all_job[rd_mmse_chan_item.hdr.ctx];
+  assign chan_active = job_needs_mmse(chan_job.det_linear, chan_job.layers, chan_job.seed_en);
+  assign chan_marker = rd_mmse_chan_item.hdr.marker;
+  assign chan_first = rd_mmse_chan_item.layer == '0;
+  assign chan_issues = 2'(rd_mmse_chan_item.layer >> 1) + 2'd1;
+  assign gap_now = final_issue ? GAP_W'(GROUP_INTERVAL) : gap_q;
+
+  // Channel columns of jobs without MMSE are dropped. A column waits for the
+  // issue slots, a new group for a result slot, and a group's last column
+  // until its final issue is at least six cycles after the previous one.
+  always_comb begin
+    if (!chan_active) begin
+      rd_mmse_chan_ready = port_open;
+    end else if (chan_marker) begin
+      rd_mmse_chan_ready = port_open && (issue_left == '0)
+          && (group_partial_q || (reserved_q < RESERVE_W'(RESULT_DEPTH)));
+    end else begin
+      rd_mmse_chan_ready = port_open && (issue_left <= 2'd1)
+          && (!chan_first || (reserved_q < RESERVE_W'(RESULT_DEPTH)))
+          && (!rd_mmse_chan_item.layer_last || (gap_now <= GAP_W'(chan_issues)));
+    end
+  end
+
+  assign chan_accept   = rd_mmse_chan_valid && rd_mmse_chan_ready && chan_active;
+  assign column_accept = chan_accept && !chan_marker;
+  assign marker_accept = chan_accept && chan_marker;
+
+  // group spacing and result reservations
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+      group_partial_q <= 1'b0;
+      reserved_q <= '0;
+    end else begin
+      if (final_issue) begin
+        gap_q <= GAP_W'(GROUP_INTERVAL - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+      if (marker_accept || (column_accept && rd_mmse_chan_item.layer_last)) begin
+        group_partial_q <= 1'b0;
+      end else if (column_accept) begin
+        group_partial_q <= 1'b1;
+      end
+      if (reserve_take != reserve_free) begin
+        reserved_q <= reserve_take ? reserved_q + 1'b1 : reserved_q - 1'b1;
+      end
+    end
+  end
+
+  assign reserve_take = (column_accept && chan_first) || (marker_accept && !group_partial_q);
+  assign reserve_free = result_pop;
+
+  // Gram matrix
+  aly_mmse_gram #(
+      .NUM_LAYERS  (NUM_LAYERS),
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_gram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .column_accept(column_accept),
+      .column_layer (rd_mmse_chan_item.layer),
+      .column_last  (rd_mmse_chan_item.layer_last),
+      .column_h     (rd_mmse_chan_item.h),
+      .issue_left   (issue_left),
+      .final_issue  (final_issue),
+      .columns      (columns_in),
+      .start        (step_start[0]),
+      .state        (step_state[0])
+  );
+
+  // channel columns wait here for the weight stage
+  assign columns_push = final_issue;
+
+  aly_fifo #(
+      .WIDTH($bits(columns_t)),
+      .DEPTH(COLUMNS_DEPTH)
+  ) u_columns_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (columns_push),
+      .in_ready (columns_ready),
+      .in_data  (columns_in),
+      .out_valid(columns_valid),
+      .out_ready(columns_pop),
+      .out_data (columns_head),
+      .count    (columns_count)
+  );
+
+  // Cholesky steps
+  for (genvar step = 0; step < NUM_LAYERS; step++) begin : g_step
+    aly_mmse_step #(
+        .NUM_LAYERS(NUM_LAYERS),
+        .STEP      (step)
+    ) u_step (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (step_start[step]),
+        .state_in (step_state[step]),
+        .done     (step_start[step+1]),
+        .state_out(step_state[step+1])
+    );
+  end
+
+  aly_mmse_finish #(
+      .NUM_LAYERS  (NUM_LAYERS),
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_finish (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (step_start[NUM_LAYERS]),
+      .vinv       (step_state[NUM_LAYERS].v),
+      .columns    (columns_head),
+      .columns_pop(columns_pop),
+      .push       (finish_push),
+      .result     (finish_result)
+  );
+
+  // Markers take the same latency as a group, so they reach the result
+  // FIFO behind the job's last group.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < PIPE_LATENCY; stage++) begin
+        marker_valid_q[stage] <= 1'b0;
+      end
+    end else begin
+      marker_valid_q[0] <= marker_accept;
+      for (int stage = 1; stage < PIPE_LATENCY; stage++) begin
+        marker_valid_q[stage] <= marker_valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_accept) begin
+      marker_ctx_q[0] <= rd_mmse_chan_item.hdr.ctx;
+    end
+    for (int stage = 1; stage < PIPE_LATENCY; stage++) begin
+      if (marker_valid_q[stage-1]) begin
+        marker_ctx_q[stage] <= marker_ctx_q[stage-1];
+      end
+    end
+  end
+
+  // group results
+  always_comb begin
+    result_in = finish_result;
+    if (marker_valid_q[PIPE_LATENCY-1]) begin
+      result_in = '0;
+      result_in.marker = 1'b1;
+      result_in.ctx = marker_ctx_q[PIPE_LATENCY-1];
+    end
+  end
+
+  assign result_push = finish_push || marker_valid_q[PIPE_LATENCY-1];
+
+  aly_fifo #(
+      .WIDTH($bits(group_result_t)),
+      .DEPTH(RESULT_DEPTH)
+  ) u_result_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (result_push),
+      .in_ready (result_ready),
+      .in_data  (result_in),
+      .out_valid(result_valid),
+      .out_ready(result_pop),
+      .out_data (result_head),
+      .count    (result_count)
+  );
+
+  // RE side
+  assign head_context.v = result_head.v;
+  assign head_context.bias = result_head.bias;
+  assign head_context.gain = result_head.gain;
+  assign re_job = cfg_all_job[rd_mmse_re_item.hdr.ctx];
+  assign re_active = job_needs_mmse(re_job.det_linear, re_job.layers, re_job.seed_en);
+  assign re_marker = rd_mmse_re_item.hdr.marker;
+  assign re_first = group_count_q == '0;
+  assign credit_ok = slot_free && ((32'(out_count) + 32'(inflight)) < OUT_DEPTH);
+
+  // An RE takes its group's result from the head; a marker pops up to and
+  // including its own channel marker, which discards the rest of an
+  // aborted job.
+  always_comb begin
+    if (!re_active) begin
+      rd_mmse_re_ready = port_open && credit_ok;
+    end else if (re_marker) begin
+      rd_mmse_re_ready = port_open && credit_ok && result_valid && result_head.marker;
+    end else begin
+      rd_mmse_re_ready = port_open && credit_ok
+          && (!re_first || (result_valid && !result_head.marker));
+    end
+  end
+
+  assign re_accept = rd_mmse_re_valid && rd_mmse_re_ready;
+  assign flush_pop = port_open && rd_mmse_re_valid && re_active && re_marker
+      && result_valid && !result_head.marker;
+  assign result_pop = (re_accept && re_active && (re_marker || re_first)) || flush_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_count_q <= '0;
+    end else if (re_accept && re_active) begin
+      if (re_marker || (group_count_q + 1'b1 == gran_size(re_job.gran))) begin
+        group_count_q <= '0;
+      end else begin
+        group_count_q <= group_count_q + 1'b1;
+      end
+    end
+  end
+
+  aly_mmse_apply #(
+      .NUM_LAYERS  (NUM_LAYERS),
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_apply (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (re_accept),
+      .accept_data  (re_accept && re_active && !re_marker),
+      .accept_first (re_accept && re_active && !re_marker && re_first),
+      .in_hdr       (rd_mmse_re_item.hdr),
+      .in_subcarrier(rd_mmse_re_item.subcarrier),
+      .in_y         (rd_mmse_re_item.y),
+      .group_weight (result_head.b),
+      .group_context(head_context),
+      .out_valid    (apply_valid),
+      .out_item     (apply_item),
+      .inflight     (inflight),
+      .slot_free    (slot_free)
+  );
+
+  // output FIFO, never full because of the credit check
+  aly_fifo #(
+      .WIDTH($bits(eq_item_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (apply_valid),
+      .in_ready (out_ready),
+      .in_data  (apply_item),
+      .out_valid(mmse_lin_valid),
+      .out_ready(mmse_lin_ready),
+      .out_data (mmse_lin_item),
+      .count    (out_count)
+  );
+
+  assign busy = (issue_left != '0) || group_partial_q || (reserved_q != '0)
+      || (inflight != '0) || (out_count != '0) || (group_count_q != '0);
+
+endmodule

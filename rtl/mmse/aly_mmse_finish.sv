@@ -1,0 +1,255 @@
+// Weights, bias and gain of a group
+
+module aly_mmse_finish
+  import aly_pkg::*;
+  import aly_mmse_pkg::*;
+#(
+    parameter int unsigned NUM_LAYERS   = LAYERS_MAX,
+    parameter int unsigned NUM_ANTENNAS = ANTENNAS_MAX
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           start,
+    input  vinv_cplx_t    [LAYERS_MAX-1:0][LAYERS_MAX-1:0] vinv,
+    input  columns_t                                       columns,
+    output logic                                           columns_pop,
+    output logic                                           push,
+    output group_result_t                                  result
+);
+
+  localparam int unsigned PAIRS = NUM_ANTENNAS / 2;
+  localparam int unsigned SQUARE_W = 2 * VINV_W;
+  localparam int unsigned TERM_W = SQUARE_W + 1 - VINV_FRAC;
+  localparam int unsigned WEIGHT_PRODUCT_W = SAMPLE_W + VINV_W;
+  localparam int unsigned WEIGHT_SHIFT = SAMPLE_FRAC + VINV_FRAC - WEIGHT_FRAC;
+  localparam int unsigned BIAS_SHIFT = VINV_FRAC - BIAS_FRAC;
+  localparam int unsigned RECIP_PHASE = 3;
+  localparam logic [DIAG_W-1:0] DIAG_ONE = DIAG_W'(1) << VINV_FRAC;
+  // 1/d with 24 fraction bits gives the gain as Y * 2^(15-E)
+  localparam int unsigned GAIN_EXP_BASE = VINV_FRAC + GAIN_FRAC - RECIP_MANT_W + 1;
+
+  typedef logic [SQUARE_W-1:0] square_t;
+  typedef logic signed [SQUARE_W-1:0] square_signed_t;
+  typedef logic [TERM_W-1:0] term_t;
+  typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
+  typedef logic signed [WEIGHT_PRODUCT_W+2:0] weight_sum_t;
+
+  logic [FINISH_LATENCY:1] phase_q;
+  logic [PAIRS-1:0] pair_q;
+
+  square_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0][1:0] square_s1_q;
+  term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_s2_q;
+  logic [DIAG_W-1:0] diag_s3_q[LAYERS_MAX];
+  bias_t [LAYERS_MAX-1:0] bias_q;
+  gain_t gain_q[LAYERS_MAX];
+  vinv_cplx_t [TRI_ENTRIES-1:0] vinv_q;
+  layer_count_t layers_q;
+  weight_product_t [1:0][LAYERS_MAX-1:0][LAYERS_MAX-1:0][3:0] weight_product_q;
+  logic weight_round_q;
+  logic [$clog2(PAIRS)-1:0] weight_pair_q;
+  weight_cplx_t [ANTENNAS_MAX-1:0][LAYERS_MAX-1:0] weight_q;
+
+  logic [NUM_LAYERS-1:0] recip_valid;
+  logic [RECIP_MANT_W-1:0] recip_mant[NUM_LAYERS];
+  logic signed [ARITH_EXP_W-1:0] recip_exp[NUM_LAYERS];
+
+  function automatic weight_t round_weight(weight_sum_t sum);
+    weight_sum_t rounded;
+    rounded = (sum + weight_sum_t'(1 << (WEIGHT_SHIFT - 1))) >>> WEIGHT_SHIFT;
+    if (rounded > weight_sum_t'({1'b0, {(WEIGHT_W - 1) {1'b1}}})) begin
+      return {1'b0, {(WEIGHT_W - 1) {1'b1}}};
+    end
+    if (rounded < -weight_sum_t'({1'b0, {(WEIGHT_W - 1) {1'b1}}})) begin
+      return {1'b1, {(WEIGHT_W - 2) {1'b0}}, 1'b1};
+    end
+    return weight_t'(rounded);
+  endfunction
+
+  function automatic gain_t scale_gain(logic [RECIP_MANT_W-1:0] mant,
+                                       logic signed [ARITH_EXP_W-1:0] exponent);
+    logic [RECIP_MANT_W+GAIN_EXP_BASE-1:0] scaled;
+    int shift;
+    shift = int'(exponent) - GAIN_EXP_BASE;
+    if (shift > 0) begin
+      scaled = ((RECIP_MANT_W + GAIN_EXP_BASE)'(mant)
+          + ((RECIP_MANT_W + GAIN_EXP_BASE)'(1) << (shift - 1))) >> shift;
+    end else begin
+      scaled = (RECIP_MANT_W + GAIN_EXP_BASE)'(mant) << (-shift);
+    end
+    if (scaled > (RECIP_MANT_W + GAIN_EXP_BASE)'({GAIN_W{1'b1}})) begin
+      return '1;
+    end
+    return gain_t'(scaled);
+  endfunction
+
+  // schedule from the start of the group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+      pair_q <= '0;
+      weight_round_q <= 1'b0;
+      weight_pair_q <= '0;
+    end else begin
+      phase_q <= {phase_q[FINISH_LATENCY-1:1], start};
+      pair_q <= {pair_q[PAIRS-2:0], phase_q[1]};
+      weight_round_q <= |pair_q;
+      if (|pair_q) begin
+        weight_pair_q <= pair_index(pair_q);
+      end
+    end
+  end
+
+  function automatic logic [$clog2(PAIRS)-1:0] pair_index(logic [PAIRS-1:0] onehot);
+    logic [$clog2(PAIRS)-1:0] index;
+    index = '0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (onehot[pair]) begin
+        index = ($clog2(PAIRS))'(pair);
+      end
+    end
+    return index;
+  endfunction
+
+  // squared magnitudes of the inverse rows
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        for (int j = l; j < NUM_LAYERS; j++) begin
+          square_s1_q[l][j][0] <= square_t'(square_signed_t'(vinv[l][j].re)
+              * square_signed_t'(vinv[l][j].re));
+          square_s1_q[l][j][1] <= square_t'(square_signed_t'(vinv[l][j].im)
+              * square_signed_t'(vinv[l][j].im));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q[1]) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        for (int j = l; j < NUM_LAYERS; j++) begin
+          term_s2_q[l][j] <= term_t'(((SQUARE_W + 1)'(square_s1_q[l][j][0])
+              + (SQUARE_W + 1)'(square_s1_q[l][j][1])
+              + (SQUARE_W + 1)'(1 << (VINV_FRAC - 1))) >> VINV_FRAC);
+        end
+      end
+    end
+  end
+
+  // diagonal of the inverse Gram matrix
+  always_ff @(posedge clk) begin
+    if (phase_q[2]) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        logic [DIAG_W-1:0] sum;
+        sum = '0;
+        for (int j = l; j < NUM_LAYERS; j++) begin
+          sum = sum + DIAG_W'(term_s2_q[l][j]);
+        end
+        diag_s3_q[l] <= sum;
+      end
+    end
+  end
+
+  // bias is one less the diagonal
+  always_ff @(posedge clk) begin
+    if (phase_q[RECIP_PHASE]) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (diag_s3_q[l] >= DIAG_ONE) begin
+          bias_q[l] <= '0;
+        end else begin
+          bias_q[l] <= bias_t'((DIAG_ONE - diag_s3_q[l] + DIAG_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
+        end
+      end
+    end
+  end
+
+  // gain is the reciprocal of the diagonal
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_recip
+    aly_recip u_recip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (phase_q[RECIP_PHASE]),
+        .in_value (diag_s3_q[l]),
+        .out_valid(recip_valid[l]),
+        .out_mant (recip_mant[l]),
+        .out_exp  (recip_exp[l])
+    );
+
+    always_ff @(posedge clk) begin
+      if (recip_valid[l]) begin
+        gain_q[l] <= scale_gain(recip_mant[l], recip_exp[l]);
+      end
+    end
+  end
+
+  // keep the inverse and the layer count for the result
+  always_ff @(posedge clk) begin
+    if (phase_q[2]) begin
+      for (int i = 0; i < NUM_LAYERS; i++) begin
+        for (int j = i; j < NUM_LAYERS; j++) begin
+          vinv_q[tri_index(i, j)] <= vinv[i][j];
+        end
+      end
+      layers_q <= columns.layers;
+    end
+  end
+
+  // weights B = H V, one antenna pair per cycle
+  always_ff @(posedge clk) begin
+    if (|pair_q) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int k = 0; k < NUM_LAYERS; k++) begin
+          for (int j = k; j < NUM_LAYERS; j++) begin
+            sample_cplx_t h;
+            h = columns.h[k][2*int'(pair_index(pair_q))+side];
+            weight_product_q[side][k][j][0] <= h.re * vinv[k][j].re;
+            weight_product_q[side][k][j][1] <= h.im * vinv[k][j].im;
+            weight_product_q[side][k][j][2] <= h.re * vinv[k][j].im;
+            weight_product_q[side][k][j][3] <= h.im * vinv[k][j].re;
+          end
+        end
+      end
+    end
+  end
+
+  assign columns_pop = pair_q[PAIRS-1];
+
+  always_ff @(posedge clk) begin
+    if (weight_round_q) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int j = 0; j < NUM_LAYERS; j++) begin
+          weight_sum_t sum_re;
+          weight_sum_t sum_im;
+          sum_re = '0;
+          sum_im = '0;
+          for (int k = 0; k <= j; k++) begin
+            sum_re = sum_re + weight_sum_t'(weight_product_q[side][k][j][0])
+                - weight_sum_t'(weight_product_q[side][k][j][1]);
+            sum_im = sum_im + weight_sum_t'(weight_product_q[side][k][j][2])
+                + weight_sum_t'(weight_product_q[side][k][j][3]);
+          end
+          weight_q[2*int'(weight_pair_q)+side][j].re <= round_weight(sum_re);
+          weight_q[2*int'(weight_pair_q)+side][j].im <= round_weight(sum_im);
+        end
+      end
+    end
+  end
+
+  // assemble the result; absent layers carry zero bias and gain
+  assign push = phase_q[FINISH_LATENCY];
+
+  always_comb begin
+    result   = '0;
+    result.v = vinv_q;
+    for (int ant = 0; ant < NUM_ANTENNAS; ant++) begin
+      result.b[ant] = weight_q[ant];
+    end
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (l < int'(layers_q)) begin
+        result.bias[l] = bias_q[l];
+        result.gain[l] = gain_q[l];
+      end
+    end
+  end
+
+endmodule
