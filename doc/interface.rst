@@ -43,11 +43,13 @@ are shipped.
      - 106
      - largest allocation in physical resource blocks
    * - ``DFTS_EN``
-     - 1
+     - 0
      - 0
      - DFT-spread jobs supported
 
-The BUILD register reports these values.
+The BUILD register reports these values. The DFT-spread path (aly_idft and
+aly_white) is not built in this release, so both builds reject DFT-spread
+jobs as INVALID with field code MODE.
 
 Ports
 -----
@@ -121,7 +123,8 @@ Register map
 Every register is 32 bits wide and word aligned. Writes must strobe all four
 bytes. A write with any other strobe pattern changes nothing and is answered
 with SLVERR. Accesses to unmapped addresses are answered with SLVERR, and
-reads of them return zero. Bits not listed read as zero and ignore writes.
+reads of them return zero. A write to a read-only register is answered with
+OKAY and changes nothing. Bits not listed read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +237,7 @@ reads of them return zero. Bits not listed read as zero and ignore writes.
    * - 0x06C
      - PM_STATUS
      - RO
-     - 0
+     - build
      - [9:0] clock gate open, one bit per unit, [17:16] engines active, [20] quiesce in progress
    * - 0x800 to 0xFFC
      - RING
@@ -601,8 +604,9 @@ runs to its end, every LLR byte is written, and the job completes with
 READ_ERROR. A zeroed header gives a zero noise variance, which the noise
 floor then replaces.
 
-A write response of SLVERR or DECERR makes the job complete with
-WRITE_ERROR. The block does not retry.
+A write response of SLVERR or DECERR to an LLR write makes the job complete
+with WRITE_ERROR. The block does not retry. An error response to a
+completion record's own write is not reported.
 
 Abort
 -----
@@ -610,8 +614,8 @@ Abort
 Writing CTRL.ABORT while no abort is in progress starts one. ABORTING is
 set, no job starts, and the jobs still queued in the ring are dropped by
 setting RING_HEAD to RING_TAIL. Dropped jobs get no sequence number and no
-record. The block stops fetching. A job whose last input was fetched
-before the abort completes normally. Every other job in flight completes
+record. The block stops fetching. A job whose input data had all been
+passed on by the reader when the abort was taken completes normally. Every other job in flight completes
 with ABORTED once its outstanding reads and writes have finished, and its LLR
 streams hold a prefix of what a normal run writes; the record's byte counts
 give the prefix length. When every context is free, the input credit is
@@ -651,14 +655,16 @@ Reads use ARID 0 and writes AWID 0. Every burst is INCR with 32-byte beats
 (AxSIZE 5), 1 to 16 beats, and never crosses a 4 KB boundary. AxLOCK,
 AxPROT and AxQOS are zero and AxCACHE is 0b0011. At most 16 read bursts and
 16 write bursts are outstanding. A read burst is issued only when staging
-space for all its beats is reserved, so RREADY is high whenever a reset is not
-in progress. A write burst is issued only when all its data is held. Its W
+space for all its beats is reserved, so RREADY is high whenever a read burst
+is outstanding. A write burst is issued only when all its data is held. Its W
 beats are presented from the cycle after its AWVALID rises, without waiting
 for AWREADY, so a slave that waits for WVALID before raising AWREADY is
-served. BREADY is high whenever a reset is not in progress.
+served. BREADY is high whenever a write is outstanding. Every address is a
+multiple of 32.
 
-Within a job, reads follow symbol order, and a symbol's channel block is
-read ahead of its REs. Reads of the next job can start while earlier jobs are
+Within a job, reads follow symbol order. A symbol's header is read before
+its channel block, and channel reads take priority over RE reads when both
+have staging space. Reads of the next job can start while earlier jobs are
 still being detected. LLR writes are issued in job order and completion
 records are issued in job order, all on the one write ID, so they complete
 in the order issued. A record is issued after the B responses of its job's

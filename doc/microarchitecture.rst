@@ -170,7 +170,7 @@ aly_cfg (ungated):
    * - ``rd_cfg_credit_take_valid``, ``rd_cfg_credit_take_count``
      - in
      - ``logic``, ``logic [5:0]``
-     - records taken this cycle
+     - records taken this cycle; ``cfg_rd_credit`` shows the take from the next cycle
    * - ``cfg_rd_abort``
      - out
      - logic
