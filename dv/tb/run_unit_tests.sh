@@ -62,7 +62,7 @@ build() {
       return 1
     fi
   done
-  verilator --cc --exe --build -j 2 --assert -DALY_ASSERT \
+  verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -f "$list" "dv/tb/$name/tb_${name}_top.sv" --top-module "tb_${name}_top" \
     -CFLAGS "-O2 -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \

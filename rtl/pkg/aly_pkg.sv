@@ -354,6 +354,12 @@ package aly_pkg;
     return 5'd2 << modulation;
   endfunction
 
+  // position of R entry (row, col), col above row, in r_off:
+  // (0,1), (0,2), (0,3), (1,2), (1,3), (2,3)
+  function automatic int unsigned off_index(int unsigned row, int unsigned col);
+    return row * (2 * LAYERS_MAX - row - 1) / 2 + col - row - 1;
+  endfunction
+
   function automatic logic [4:0] kbest_size(kbest_e kbest);
     return 5'd4 << kbest;
   endfunction

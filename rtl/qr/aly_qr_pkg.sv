@@ -100,10 +100,6 @@ package aly_qr_pkg;
   endfunction
 
   // position of entry (row, col) in r_off, row < col
-  function automatic int unsigned off_index(int unsigned row, int unsigned col);
-    return row * (2 * LAYERS_MAX - row - 1) / 2 + col - row - 1;
-  endfunction
-
   // jobs that need a decomposition
   function automatic logic job_needs_qr(job_t job);
     return !job.det_linear && (job.layers != layer_count_t'(1));

@@ -1,0 +1,50 @@
+# Aylsham-LSD build targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= 2
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+BUILDS := large small
+TOP_large := aly_top
+TOP_small := aly_top_small
+LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
+
+.PHONY: all lint elab test synth pnr mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# lint each shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator -Wall, $* build"
+	$(VERILATOR) --lint-only -Wall -DALY_ASSERT $(LINT_WAIVERS) -f rtl/$*.f -f rtl/checkers.f --top-module $(TOP_$*)
+	@echo "lint: slang, $* build"
+	$(SLANG) -q -DALY_ASSERT -f rtl/$*.f -f rtl/checkers.f --top $(TOP_$*)
+
+# elaborate each build in Yosys and check for latches, loops and drivers
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab: yosys read_slang, $* build"
+	@mkdir -p $(BUILD)/elab
+	scripts/elab.sh rtl/$*.f $(TOP_$*) $(BUILD)/elab/$*.log
+
+# self-checking tests
+test:
+	scripts/run_tests.sh $(BUILD)/test $(JOBS)
+
+# full-size synthesis and slow-corner timing, outside CI
+synth:
+	scripts/synth.sh large $(BUILD)/synth
+
+mutants:
+	scripts/mutants.sh $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,114 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work began, by
+reviewers who had no part in it and who worked concrete cases through it.
+A second reading of the plan added cases C1 to C3. Each finding below has
+its failing case, its severity, the fix now in the design (or the reason for
+none) and the test or run that covers it. A finding whose covering test does
+not exist yet says so, and it is also listed in ``known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Target 1 at K = 8 on one engine. A level stage with one K-way minimum gives one survivor per cycle, so a vector takes K cycles a level and the slot takes 314,496 cycles against 166,500.
+     - high
+     - Every level stage delivers two survivors per cycle and interleaves as many vectors as its selection loop has cycles.
+     - aly_kb unit testbench rate measurement (not yet written); target 1 runs of the top-level testbench
+   * - R2
+     - Target 2 timed from the cycle the block accepts the last RE. A block that falls behind air rate accepts late, so the figure stays small while the real latency grows each symbol.
+     - high
+     - Latency is measured from the air arrival of a symbol's last RE, slots run back to back, and every RE beat must be accepted within the staging depth of its arrival.
+     - target 2 run of the top-level testbench (not yet runnable)
+   * - R3
+     - Target 2 at G = 2 with 20% wait states needs 3.75 read cycles per RE against 3.63 of air time.
+     - high
+     - The read port's limit is stated (0.826 beats per cycle at G = 2, about 17% wait states) and target 2 runs at 10% wait states.
+     - target 2 runs at G = 2 and G = 12 (not yet runnable)
+   * - R4
+     - DFT-spread 1 × 3,240. Draining an IDFT bank at one vector per 2 cycles makes a bank's cycle 24,043 cycles against 23,786 for two symbols.
+     - high
+     - Banks drain one vector per cycle, and single-layer samples pass aly_white at one per cycle.
+     - DFT-spread is not built yet
+   * - R5
+     - A one-port staging RAM needs 235,896 accesses in 166,500 cycles, one-port IDFT sub-banks halve the transform rate, and a 256-bit ring entry without a write mask needs a read-modify-write on every register write.
+     - high
+     - Staging on a one-read one-write RAM, IDFT sub-banks with disjoint read and write sets, and the ring held as 512 × 32 words.
+     - RAM wrapper checkers in every simulation; make synth maps the arrays to macros
+   * - R6
+     - At one-third load, enables driven by a stage's valid stay high nearly all the time when a stage holds several interleaved vectors.
+     - high
+     - Registers load per vector slot, only when that vector's result returns, and target 4 counts flop-weighted effective enables.
+     - target 4 measurement (not yet written)
+   * - R7
+     - aly_qr sized for an 8 × 4 matrix takes 8 to 9 cycles for the augmented 12 × 4, so G = 2 needs 4.0 to 4.5 cycles per RE.
+     - high
+     - aly_qr decomposes the augmented 12 × 4 matrix every 6 cycles.
+     - aly_qr unit testbench rate measurement (not yet written)
+   * - R8
+     - An abort after 700 of 1,200 subcarriers leaves a partial symbol in a unit, so ABORT_DONE never rises or the next job is misaligned.
+     - high
+     - aly_rd sends an end-of-job marker for every in-flight job, every unit with per-group or per-symbol state drops it on the marker, and records are written after the marker and every B response.
+     - top-level abort test
+   * - R9
+     - A symbol whose LLRs end part-way through a beat waits for the next symbol's LLRs, about 30,000 cycles for LTE-A 4 × 1,200 64-QAM.
+     - high
+     - aly_wr writes what it holds at every symbol end with that symbol's strobes, and the rest of the beat follows with the complementary strobes on the same ID.
+     - top-level jobs with allocations that end mid-beat, byte-exact strobe checks in the memory model
+   * - R10
+     - A block reset while the fabric still owes beats on the fixed IDs lets old beats be taken as new data.
+     - high
+     - rst_n is the AXI reset of both interfaces, so the interconnect resets its side with the block.
+     - top-level reset-under-traffic test with an access in the first cycle after reset
+   * - R11
+     - 72 one-PRB jobs with slow software overwrite unread completion records, and DONE set before the record's B response lets software read a stale record.
+     - high
+     - COMP_RD register, completion slots reserved at job start, and DONE after the record's own B response.
+     - top-level lagging-software test and record-before-interrupt check
+   * - R12
+     - A gated engine whose held ready reads high accepts a vector on an edge it never sees.
+     - high
+     - Every input ready is ANDed with the registered open state of the unit's gate, and a gate never closes while its unit is busy or woken.
+     - aly_pm checker in every simulation; tests run with test_en low
+   * - R13
+     - The augmented metric adds ‖x‖², so a 16-QAM bit can get the wrong sign and the list's best entry can differ from the linear decision.
+     - high
+     - aly_llr subtracts each entry's symbol energy before the bit minima.
+     - reference model self-test against exhaustive max-log
+   * - R14
+     - At G = 2 with no storage for the decomposition latency, REs wait for their group's results, and a collector that reserves a slot per vector stalls the engine.
+     - high
+     - The channel stream reads ahead, group-result and join FIFOs are sized by Little's law, and engines freeze on registered output backpressure.
+     - target 1 runs at every granularity (not yet runnable); write backpressure in every top-level job test
+   * - R15
+     - An LTE-A job with codeword 0 at 64-QAM and codeword 1 at 16-QAM cannot be described with one modulation per job.
+     - high
+     - One modulation per codeword in the descriptor and per-position modulation in the engine.
+     - random two-codeword jobs with unequal modulations against the model
+   * - R16
+     - In mixed traffic an NR CP-OFDM symbol behind an LTE-A DFT-spread symbol waits about 8,700 cycles at aly_qr and misses 3,000.
+     - medium
+     - None in this release, because overtaking needs out-of-order completion in four units. The specification states the added wait.
+     - mixed-traffic measurement (DFT-spread is not built yet)
+   * - C1
+     - Nothing tells aly_rd which REs the estimator has written. A real SRAM answers at once, so a job started at the slot's start reads the previous slot's data and completes without error.
+     - high
+     - Paced jobs read RE records only as far as INPUT_CREDIT allows, and a symbol's header and channel are read once its first record has credit.
+     - top-level paced-job test whose memory returns current contents
+   * - C2
+     - With 63 records unconsumed and 8 jobs queued, every job passes a check that counts only written records, and 71 records go into 64 slots.
+     - high
+     - A job starts only while (JOB_SEQ − COMP_RD) mod 128 is below 64, which counts started jobs whose records are not yet written.
+     - top-level lagging-software test
+   * - C3
+     - NOISE_FLOOR is a received power but would also be loaded into the dimensionless covariance Σ_w, so scaling y, H and σ together changes DFT-spread LLRs.
+     - medium
+     - NOISE_FLOOR only clamps σ². The diagonal loading of Σ_w is a separate dimensionless constant set by the resolution of Σ_w, to be stated in the numerical specification with aly_white.
+     - DFT-spread is not built yet; the test plan has a scaling-invariance case

@@ -1,0 +1,48 @@
+#!/bin/sh
+# Build the top-level testbench: build.sh large|small
+set -e
+
+build=${1:-large}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+filelist=${ALY_FILELIST:-rtl/$build.f}
+checkers=${ALY_CHECKERS:-rtl/checkers.f}
+case $build in
+  large) set -- 4 8 2 16 273 0; default_top=aly_top ;;
+  small) set -- 2 4 1 8 106 0; default_top=aly_top_small ;;
+  *) echo "unknown build $build" >&2; exit 2 ;;
+esac
+cd "$root"
+for list in "$filelist" "$checkers"; do
+  if [ ! -f "$list" ]; then
+    echo "file list $list not found" >&2
+    exit 1
+  fi
+done
+
+# link the model's sources, or a placeholder that fails every job check
+model=""
+for source in dv/model/*.cpp; do
+  [ -f "$source" ] || continue
+  grep -q "int main" "$source" && continue
+  model="$model $source"
+done
+if [ -z "$model" ] || ! grep -q "JobResult run_job" $model; then
+  echo "reference model has no run_job yet; job tests will fail"
+  model="$model dv/tb/top/tb_model_missing.cpp"
+fi
+
+# the shipped small top sets its own parameters
+top=${ALY_TOP:-$default_top}
+params="-GNUM_LAYERS=$1 -GNUM_ANTENNAS=$2 -GNUM_ENGINES=$3 -GKBEST_MAX=$4 -GPRB_LIMIT=$5 -GDFTS_EN=$6"
+[ "$top" = aly_top ] || params=""
+out=${ALY_OUT:-build/top/$build}
+
+echo "building $build testbench ($top) into $out"
+verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -f "$filelist" -f "$checkers" --top-module "$top" --prefix Valy_top $params \
+  -CFLAGS "-O2 -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \
+  --Mdir "$out" -o Valy_top \
+  dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
+  dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
+  dv/tb/top/tb_perf_tests.cpp $model

@@ -1,0 +1,242 @@
+// Top-level testbench environment
+
+#ifndef TB_ENV_H
+#define TB_ENV_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Valy_top.h"
+#include "verilated.h"
+
+namespace tb {
+
+struct Build {
+  int layers = TB_NUM_LAYERS;
+  int antennas = TB_NUM_ANTENNAS;
+  int engines = TB_NUM_ENGINES;
+  int kbest_max = TB_KBEST_MAX;
+  int prb_limit = TB_PRB_LIMIT;
+  bool dfts = TB_DFTS_EN != 0;
+  int record_bytes() const { return 4 * antennas; }
+};
+
+class Failure : public std::runtime_error {
+ public:
+  explicit Failure(const std::string& what) : std::runtime_error(what) {}
+};
+
+std::string format(const char* fmt, ...);
+
+class Tb;
+
+// AXI4-Lite master on s_axil
+class AxilMaster {
+ public:
+  enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_RESET = 0x100 };
+
+  explicit AxilMaster(Tb& tb) : tb_(tb) {}
+
+  void start_write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
+  void start_read(uint32_t address);
+  bool write_busy() const { return write_.active; }
+  bool read_busy() const { return read_.active; }
+  int write_resp() const { return write_.resp; }
+  int read_resp() const { return read_.resp; }
+  uint32_t read_data() const { return read_.data; }
+  uint64_t write_accept_cycle() const { return write_.accept_cycle; }
+  uint64_t write_data_cycle() const { return write_.data_cycle; }
+  uint64_t read_accept_cycle() const { return read_.accept_cycle; }
+
+  int write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
+  uint32_t read(uint32_t address, int* resp = nullptr);
+
+  // write and read that must answer OKAY
+  void wr(uint32_t address, uint32_t data);
+  uint32_t rd(uint32_t address);
+
+  int idle_max = 3;
+
+  void drive(Valy_top* dut);
+  void sample(Valy_top* dut, uint64_t cycle);
+  void on_reset();
+
+ private:
+  struct Write {
+    bool active = false;
+    uint32_t address = 0, data = 0;
+    uint8_t strobe = 0xF;
+    int aw_delay = 0, w_delay = 0, b_delay = 0;
+    bool aw_done = false, w_done = false;
+    int resp = 0;
+    uint64_t accept_cycle = 0, data_cycle = 0;
+  };
+  struct Read {
+    bool active = false;
+    uint32_t address = 0;
+    int ar_delay = 0, r_delay = 0;
+    bool ar_done = false;
+    int resp = 0;
+    uint32_t data = 0;
+    uint64_t accept_cycle = 0;
+  };
+  Tb& tb_;
+  Write write_;
+  Read read_;
+  bool b_seen_ = false, r_seen_ = false;
+  uint32_t r_seen_data_ = 0;
+  int b_seen_resp_ = 0, r_seen_resp_ = 0;
+};
+
+// sparse byte memory and AXI4 slave on m_axi
+class AxiMemory {
+ public:
+  explicit AxiMemory(Tb& tb) : tb_(tb) {}
+
+  // contents
+  uint8_t byte(uint32_t address) const;
+  void set_byte(uint32_t address, uint8_t value);
+  void write_bytes(uint32_t address, const std::vector<uint8_t>& bytes);
+  void fill(uint32_t address, uint32_t size, uint8_t value);
+  uint32_t word(uint32_t address) const;
+
+  // regions that LLR streams and records may strobe
+  void allow_writes(uint32_t base, uint32_t size, bool single_write);
+  void clear_write_regions() { regions_.clear(); }
+  int write_count(uint32_t address) const;
+
+  // settings
+  int wait_percent = 0;
+  int read_latency_min = 2, read_latency_max = 20;
+  int b_latency_min = 1, b_latency_max = 12;
+  int w_stall_percent = 0;
+  uint64_t b_gate = 0;  // no write response before this cycle
+  std::function<int(uint32_t beat_address)> read_resp;
+  std::function<int(uint32_t burst_address)> write_resp;
+  std::vector<std::function<void(uint32_t beat_address, uint64_t cycle)>>
+      read_beat_hooks;
+  std::vector<std::function<void(uint32_t burst_address, int beats, int resp,
+                                 uint64_t cycle)>>
+      write_resp_hooks;
+
+  // statistics
+  uint64_t read_beats = 0, write_beats = 0, bresp_count = 0;
+  uint64_t last_write_resp_cycle = 0;
+  int reads_outstanding() const { return (int)reads_.size(); }
+  int writes_outstanding() const { return writes_outstanding_; }
+  bool response_waiting() const { return !b_queue_.empty(); }
+
+  void drive(Valy_top* dut);
+  void sample(Valy_top* dut, uint64_t cycle, bool checks_on);
+  void on_reset();
+
+ private:
+  struct ReadBurst {
+    uint32_t address;
+    int beats;
+    int next = 0;
+    uint64_t ready_cycle;
+  };
+  struct WriteBurst {
+    uint32_t address;
+    int beats;
+    int next = 0;
+  };
+  struct Resp {
+    uint32_t address;
+    int beats;
+    int resp;
+    uint64_t ready_cycle;
+  };
+  struct Region {
+    uint32_t base, size;
+    bool single_write;
+    std::vector<uint8_t> count;
+  };
+
+  void check_burst(const char* channel, uint32_t id, uint32_t address,
+                   uint32_t len, uint32_t size, uint32_t burst, uint32_t lock,
+                   uint32_t cache, uint32_t prot, uint32_t qos);
+  Region* region_of(uint32_t address);
+  bool chance(int percent);
+
+  Tb& tb_;
+  std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;
+  std::vector<Region> regions_;
+  std::deque<ReadBurst> reads_;
+  std::deque<WriteBurst> aw_queue_;
+  std::deque<Resp> b_queue_;
+  int writes_outstanding_ = 0;
+  bool arready_ = false, awready_ = false, wready_ = false;
+  bool rvalid_ = false, bvalid_ = false;
+  bool r_hold_ = false, b_hold_ = false;
+  bool ar_pending_ = false, aw_pending_ = false, w_pending_ = false;
+  uint32_t ar_held_[3] = {0, 0, 0}, aw_held_[3] = {0, 0, 0};
+};
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t budget = 2000000;
+  int wait_percent = -1;  // overrides a measurement's wait states
+  bool verbose = false;
+};
+
+class Tb {
+ public:
+  Tb(VerilatedContext* context, const Options& options);
+  ~Tb();
+
+  Build build;
+  Options options;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  std::unique_ptr<Valy_top> dut;
+  AxilMaster axil;
+  AxiMemory mem;
+  std::vector<std::function<void()>> cycle_hooks;
+  int checks = 0;
+
+  void step(int cycles = 1);
+  void reset(int low_cycles);
+  void assert_reset();
+  void release_reset();
+  bool in_reset() const { return !rst_n_; }
+  bool port_live() const { return rst_n_ && cycles_since_release_ >= 2; }
+  uint64_t cycles_since_release() const { return cycles_since_release_; }
+
+  [[noreturn]] void fail(const std::string& message);
+  // a data mismatch that lets the run go on and fails it at the end
+  void defer(const std::string& message);
+  std::string deferred;
+  int deferred_count = 0;
+  void check(bool condition, const std::string& message) {
+    ++checks;
+    if (!condition) fail(message);
+  }
+  void note(const std::string& message);
+
+  uint64_t uniform(uint64_t low, uint64_t high);
+  bool chance(int percent) { return (int)uniform(0, 99) < percent; }
+
+  // run until predicate holds or the limit is reached
+  bool wait_for(const std::function<bool()>& predicate, uint64_t limit);
+
+ private:
+  void check_reset_outputs();
+
+  VerilatedContext* context_;
+  bool rst_n_ = false;
+  uint64_t cycles_since_release_ = 0;
+};
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,123 @@
+// Top-level testbench entry point
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <string>
+
+#include "tb_env.h"
+#include "tb_tests.h"
+
+namespace {
+
+const std::map<std::string, void (*)(tb::Tb&)>& tests() {
+  static const std::map<std::string, void (*)(tb::Tb&)> table = {
+      {"reg_id", tb::test_reg_id},
+      {"reg_reset_values", tb::test_reg_reset_values},
+      {"reg_rw_fields", tb::test_reg_rw_fields},
+      {"reg_bad_access", tb::test_reg_bad_access},
+      {"reg_ring_window", tb::test_reg_ring_window},
+      {"reg_ring_tail", tb::test_reg_ring_tail},
+      {"reg_comp_rd", tb::test_reg_comp_rd},
+      {"reg_irq", tb::test_reg_irq},
+      {"reg_reset_mid_access", tb::test_reg_reset_mid_access},
+      {"reg_same_cycle", tb::test_reg_same_cycle},
+      {"job_invalid", tb::test_job_invalid},
+      {"job_comp_lag", tb::test_job_comp_lag},
+      {"job_w1c_race", tb::test_job_w1c_race},
+      {"job_random", tb::test_job_random},
+      {"job_two_codewords", tb::test_job_two_codewords},
+      {"job_back_to_back", tb::test_job_back_to_back},
+      {"job_corners", tb::test_job_corners},
+      {"job_dfts", tb::test_job_dfts},
+      {"job_read_error", tb::test_job_read_error},
+      {"job_write_error", tb::test_job_write_error},
+      {"job_abort", tb::test_job_abort},
+      {"job_abort_dfts", tb::test_job_abort_dfts},
+      {"job_reset_traffic", tb::test_job_reset_traffic},
+      {"job_paced", tb::test_job_paced},
+      {"job_light_load", tb::test_job_light_load},
+      {"perf_target1_k8", tb::test_perf_target1_k8},
+      {"perf_target1_k16", tb::test_perf_target1_k16},
+      {"perf_target2", tb::test_perf_target2},
+      {"perf_target2_dfts", tb::test_perf_target2_dfts},
+  };
+  return table;
+}
+
+void usage() {
+  fprintf(stderr,
+          "usage: Valy_top +test=NAME [+seed=N] [+budget=CYCLES] "
+          "[+wait=PERCENT] [+verilator+rand+reset+2 +verilator+seed+N]\n");
+  for (const auto& test : tests()) fprintf(stderr, "  %s\n", test.first.c_str());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  // arguments
+  tb::Options options;
+  for (int i = 1; i < argc; ++i) {
+    const char* arg = argv[i];
+    if (!strncmp(arg, "+test=", 6)) options.test = arg + 6;
+    else if (!strncmp(arg, "+seed=", 6)) options.seed = strtoull(arg + 6, nullptr, 0);
+    else if (!strncmp(arg, "+budget=", 8)) options.budget = strtoull(arg + 8, nullptr, 0);
+    else if (!strncmp(arg, "+wait=", 6)) options.wait_percent = atoi(arg + 6);
+  }
+  auto test = tests().find(options.test);
+  if (test == tests().end()) {
+    usage();
+    printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
+  // run one test on one seed
+  printf("test %s seed %llu build L%d R%d E%d K%d PRB%d DFTS%d\n", options.test.c_str(),
+         (unsigned long long)options.seed, TB_NUM_LAYERS, TB_NUM_ANTENNAS, TB_NUM_ENGINES,
+         TB_KBEST_MAX, TB_PRB_LIMIT, TB_DFTS_EN);
+  fflush(stdout);
+  bool passed = false;
+  std::string reason;
+  uint64_t cycles = 0;
+  int checks = 0;
+  try {
+    tb::Tb bench(context.get(), options);
+    try {
+      test->second(bench);
+      passed = bench.deferred_count == 0;
+      if (!passed)
+        reason = tb::format("%d data mismatches, first at ", bench.deferred_count) +
+                 bench.deferred;
+    } catch (const tb::Failure& failure) {
+      reason = failure.what();
+      if (bench.deferred_count)
+        reason += tb::format(" (after %d data mismatches, first at %s)",
+                             bench.deferred_count, bench.deferred.c_str());
+    } catch (const std::exception& error) {
+      reason = std::string("exception: ") + error.what();
+    }
+    cycles = bench.cycle;
+    checks = bench.checks;
+  } catch (const std::exception& error) {
+    reason = std::string("exception: ") + error.what();
+  }
+  if (passed && context->gotError()) {
+    passed = false;
+    reason = "an assertion in the design failed";
+  }
+
+  // summary
+  if (passed)
+    printf("PASS %s seed %llu: %d checks in %llu cycles\n", options.test.c_str(),
+           (unsigned long long)options.seed, checks, (unsigned long long)cycles);
+  else
+    printf("FAIL %s seed %llu: %s\n", options.test.c_str(),
+           (unsigned long long)options.seed, reason.c_str());
+  printf("%d passed, %d failed\n", passed ? 1 : 0, passed ? 0 : 1);
+  return passed ? 0 : 1;
+}

@@ -1,0 +1,200 @@
+// Throughput and latency measurements
+
+#include <algorithm>
+
+#include "aly_regs.h"
+#include "tb_jobs.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+const uint64_t SLOT_BUDGET = 166500;
+const uint64_t SYMBOL_CYCLES = 11893;
+const uint64_t CP_LATENCY_BUDGET = 3000;
+
+void require_large(Tb& tb) {
+  tb.check(tb.build.layers == 4 && tb.build.engines == 2 && tb.build.kbest_max == 16,
+           "the targets are stated for the large build only");
+}
+
+JobSpec full_slot(int kbest, int gran) {
+  JobSpec spec;
+  spec.layers = 4;
+  spec.kbest = kbest;
+  spec.gran = gran;
+  spec.mod0 = ALY_MOD_256QAM;
+  spec.prb = 273;
+  spec.symbols = 12;
+  spec.tag = 0x7A61;
+  return spec;
+}
+
+// one full slot, timed from the ENABLE write to the record's B response
+void target1(Tb& tb, int kbest, uint32_t engine_mode, const char* label) {
+  require_large(tb);
+  tb.reset((int)tb.uniform(1, 30));
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 20;
+  tb.mem.read_latency_min = 10;
+  tb.mem.read_latency_max = 40;
+  const int gran = (int)(tb.options.seed % 4);
+  Driver driver(tb, 0x08000000u);
+  driver.start(false);
+  tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | engine_mode);
+  Allocator allocator(0x10000000u);
+  Job job = make_job(tb, allocator, full_slot(kbest, gran), 0);
+  tb.note("job " + describe(job.spec));
+
+  uint64_t done_cycle = 0;
+  tb.mem.write_resp_hooks.push_back(
+      [&](uint32_t address, int, int, uint64_t cycle) {
+        if (address >= driver.comp_base && address < driver.comp_base + 2048)
+          done_cycle = cycle;
+      });
+  driver.submit(job);
+  const uint64_t start = tb.cycle;
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  tb.wait_for([&] { return done_cycle != 0; }, 2000000);
+  tb.check(done_cycle != 0, "full slot did not complete");
+  const uint64_t cycles = done_cycle - start;
+  printf("RESULT target 1, %s, G = %d, %d%% wait states: %llu cycles against "
+         "%llu (%s)\n",
+         label, gran_size(gran), tb.mem.wait_percent, (unsigned long long)cycles,
+         (unsigned long long)SLOT_BUDGET, cycles <= SLOT_BUDGET ? "met" : "MISSED");
+  driver.run_until_idle(100000);
+  report_counts(tb, driver.checked, driver.llr_bytes_checked);
+}
+
+}  // namespace
+
+void report_counts(Tb& tb, int jobs, int bytes) {
+  tb.note(format("%d jobs checked, %d LLR bytes compared", jobs, bytes));
+}
+
+void test_perf_target1_k8(Tb& tb) { target1(tb, ALY_KBEST_8, ALY_PM_ENGINES_ONE, "K = 8, one engine"); }
+
+void test_perf_target1_k16(Tb& tb) { target1(tb, ALY_KBEST_16, ALY_PM_ENGINES_ALL, "K = 16, two engines"); }
+
+namespace {
+
+struct PacedRun {
+  const char* label;
+  JobSpec spec;
+  uint64_t symbol_cycles;
+  int dmrs[2];
+  uint64_t budget;
+};
+
+// slots back to back at air rate, timed per symbol
+void paced_slots(Tb& tb, const PacedRun& run) {
+  require_large(tb);
+  tb.reset((int)tb.uniform(1, 30));
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 10;
+  tb.mem.read_latency_min = 10;
+  tb.mem.read_latency_max = 40;
+  Driver driver(tb, 0x08000000u);
+  driver.start();
+  tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ALL);
+  Allocator allocator(0x10000000u);
+
+  const int slots = 2;
+  Pacer pacer(tb);
+  pacer.staging_depth = 128;
+  pacer.install();
+  struct SymbolEnd {
+    uint32_t address;
+    uint64_t arrival;
+    int slot, symbol;
+  };
+  std::vector<SymbolEnd> ends;
+  std::vector<Job> jobs;
+  const uint64_t start = tb.cycle + 200;
+  for (int slot = 0; slot < slots; ++slot) {
+    JobSpec spec = run.spec;
+    spec.paced = true;
+    spec.tag = (uint16_t)slot;
+    jobs.push_back(make_job(tb, allocator, spec, 0));
+  }
+  tb.note(format("%d slots of %s", slots, describe(jobs[0].spec).c_str()));
+
+  // air arrival of every RE; DMRS symbols carry no data
+  for (int slot = 0; slot < slots; ++slot) {
+    const Job& job = jobs[slot];
+    const int m = subcarriers(job.spec);
+    const uint32_t symbol_bytes = llr_stream_bytes(job.spec, 0) / job.spec.symbols;
+    std::vector<uint64_t> cycles;
+    int data_symbol = 0;
+    for (int symbol = 0; symbol < 14 && data_symbol < job.spec.symbols; ++symbol) {
+      if (symbol == run.dmrs[0] || symbol == run.dmrs[1]) continue;
+      const uint64_t symbol_start = start + (uint64_t)(slot * 14 + symbol) * run.symbol_cycles;
+      for (int k = 0; k < m; ++k)
+        cycles.push_back(symbol_start + (uint64_t)(k + 1) * run.symbol_cycles / m);
+      ends.push_back(SymbolEnd{job.desc[ALY_DESC_LLR_BASE0] + (data_symbol + 1) * symbol_bytes - 1,
+                               cycles.back(), slot, data_symbol});
+      ++data_symbol;
+    }
+    pacer.add_job(job, cycles);
+  }
+
+  // latency from the last RE's arrival to the B response of its last LLR
+  std::vector<uint64_t> latency(ends.size(), 0);
+  tb.mem.write_resp_hooks.push_back([&](uint32_t address, int beats, int, uint64_t cycle) {
+    for (size_t i = 0; i < ends.size(); ++i) {
+      if (latency[i] || ends[i].address < address ||
+          ends[i].address >= address + 32u * beats)
+        continue;
+      if (tb.mem.write_count(ends[i].address)) latency[i] = cycle - ends[i].arrival;
+    }
+  });
+
+  driver.submit(jobs);
+  const uint64_t end = start + slots * 14 * run.symbol_cycles + 400000;
+  while (!driver.pending.empty()) {
+    if (tb.cycle > end) tb.fail("paced slots did not complete");
+    pacer.pump(driver);
+  }
+  uint64_t worst = 0, total = 0;
+  for (size_t i = 0; i < ends.size(); ++i) {
+    tb.check(latency[i] != 0, format("no latency recorded for slot %d symbol %d",
+                                     ends[i].slot, ends[i].symbol));
+    worst = std::max(worst, latency[i]);
+    total += latency[i];
+  }
+  printf("RESULT target 2, %s, %d%% wait states, %d slots: worst %llu, mean %llu "
+         "cycles against %llu (%s); largest RE staging lag %llu beats\n",
+         run.label, tb.mem.wait_percent, slots, (unsigned long long)worst,
+         (unsigned long long)(total / ends.size()), (unsigned long long)run.budget,
+         worst <= run.budget ? "met" : "MISSED", (unsigned long long)pacer.max_lag);
+  report_counts(tb, driver.checked, driver.llr_bytes_checked);
+}
+
+}  // namespace
+
+// CP-OFDM at G = 2, or at G = 12 with symbols that end mid-beat
+void test_perf_target2(Tb& tb) {
+  const bool wide = tb.options.seed % 2;
+  PacedRun run{wide ? "CP-OFDM, 3 layers 64-QAM, G = 12" : "CP-OFDM, 4 layers 256-QAM, G = 2",
+               full_slot(ALY_KBEST_8, wide ? ALY_GRAN_12 : ALY_GRAN_2),
+               SYMBOL_CYCLES, {2, 11}, CP_LATENCY_BUDGET};
+  if (wide) {
+    run.spec.layers = 3;
+    run.spec.mod0 = ALY_MOD_64QAM;
+  }
+  paced_slots(tb, run);
+}
+
+// DFT-spread: LTE-A 4 x 1,200 or NR 1 x 3,240
+void test_perf_target2_dfts(Tb& tb) {
+  const bool nr = tb.options.seed % 2;
+  PacedRun run{nr ? "DFT-spread, NR 1 x 3,240, 256-QAM" : "DFT-spread, LTE-A 4 x 1,200, 64-QAM",
+               full_slot(ALY_KBEST_8, ALY_GRAN_12), nr ? SYMBOL_CYCLES : 2 * SYMBOL_CYCLES,
+               {nr ? 2 : 3, nr ? 11 : 10}, 20000};
+  run.spec.dfts = true;
+  run.spec.layers = nr ? 1 : 4;
+  run.spec.prb = nr ? 270 : 100;
+  run.spec.mod0 = nr ? ALY_MOD_256QAM : ALY_MOD_64QAM;
+  paced_slots(tb, run);
+}
+
+}  // namespace tb

@@ -1,0 +1,62 @@
+// Checker binds for the K-best engines and array
+
+bind aly_kb aly_kb_checker #(
+    .OUT_DEPTH(OUT_DEPTH)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .gate_open     (gate_open),
+    .busy          (busy),
+    .freeze_q      (freeze_q),
+    .out_count     (u_list.out_count),
+    .disp_kb_valid (disp_kb_valid),
+    .disp_kb_ready (disp_kb_ready),
+    .disp_kb_vector(disp_kb_vector),
+    .kb_coll_valid (kb_coll_valid),
+    .kb_coll_ready (kb_coll_ready),
+    .kb_coll_list  (kb_coll_list)
+);
+
+bind aly_kb_level aly_kb_level_checker #(
+    .LOAD_BUFFERS(LOAD_BUFFERS)
+) u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .run              (run),
+    .occupancy_q      (occupancy_q),
+    .active_q         (active_q),
+    .merge_valid      (merge_valid),
+    .merge_slot       (merge_slot),
+    .merge_pair       (merge_pair),
+    .emitted_next     (emitted_next),
+    .target_q         (target_q),
+    .expand_lane_valid(expand_lane_valid),
+    .expand_slot      (expand_slot),
+    .expand_buffer    (expand_buffer),
+    .complete_q       (complete_q)
+);
+
+bind aly_kb_array aly_kb_array_checker #(
+    .NUM_ENGINES(NUM_ENGINES)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .qr_disp_valid   (qr_disp_valid),
+    .qr_disp_ready   (qr_disp_ready),
+    .qr_disp_item    (qr_disp_item),
+    .lin_disp_valid  (lin_disp_valid),
+    .lin_disp_ready  (lin_disp_ready),
+    .lin_disp_item   (lin_disp_item),
+    .lin_head        (u_dispatch.lin_item),
+    .array_llr_valid (array_llr_valid),
+    .array_llr_ready (array_llr_ready),
+    .array_llr_item  (array_llr_item),
+    .engine_gate_open(engine_gate_open),
+    .disp_kb_valid   (disp_kb_valid),
+    .disp_kb_ready   (disp_kb_ready),
+    .disp_kb_vector  (disp_kb_vector),
+    .take            (u_collect.take),
+    .order           (disp_coll_order),
+    .list            (u_collect.list),
+    .order_head_room (u_dispatch.u_order.head_ready || !u_dispatch.u_order.read_pending_q)
+);
