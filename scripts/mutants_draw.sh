@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Draw mutant lines for units not yet in the table
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+only=${1:-}
+table=dv/mutants/table.tsv
+allocation=dv/mutants/allocation.txt
+control_words='valid|ready|state|count|ptr|busy|marker|last|first|enable|open|start|done|abort|credit|head|tail|full|empty|fire|push|pop'
+
+[ -f "$table" ] || printf 'id\tunit\tkind\tfile\told\tnew\ttest\n' > "$table"
+
+# fixed operator list, tried in this order on a drawn line
+mutate() {
+  local line=$1
+  local candidates=()
+  [[ $line == *" == "* ]] && candidates+=("s/ == / != /")
+  [[ $line == *" != "* ]] && candidates+=("s/ != / == /")
+  [[ $line == *" && "* ]] && candidates+=("s/ \&\& / || /")
+  [[ $line == *" || "* ]] && candidates+=("s/ || / \&\& /")
+  [[ $line == *" + "* ]] && candidates+=("s/ + / - /")
+  [[ $line == *" - "* ]] && candidates+=("s/ - / + /")
+  [[ $line == *" >= "* ]] && candidates+=("s/ >= / > /")
+  [[ $line == *" > "* ]] && candidates+=("s/ > / >= /")
+  [[ $line == *"1'b1"* ]] && candidates+=("s/1'b1/1'b0/")
+  [[ $line == *"1'b0"* ]] && candidates+=("s/1'b0/1'b1/")
+  [[ $line == *"!"[a-z\(]* ]] && candidates+=("s/!\([a-z(]\)/\1/")
+  [[ $line == *"~"* ]] && candidates+=("s/~//")
+  [ ${#candidates[@]} -gt 0 ] || return 1
+  printf '%s\n' "${candidates[@]}" | shuf -n 1 --random-source=<(yes "$line")
+}
+
+next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+
+while read -r unit directory control data; do
+  case $unit in ''|\#*) continue ;; esac
+  if [ -n "$only" ] && ! echo " $only " | grep -q " $unit "; then
+    continue
+  fi
+  if grep -q -P "\t$unit\t" "$table"; then
+    echo "draw: $unit already drawn"
+    continue
+  fi
+  if ! ls "$directory"/*.sv >/dev/null 2>&1; then
+    echo "draw: $unit has no RTL yet"
+    continue
+  fi
+
+  # eligible lines are statements, not declarations or comments
+  candidates=$(grep -n -H -E '(<=|=)' "$directory"/*.sv |
+    grep -v -E ':[0-9]+:\s*(//|input|output|logic|localparam|parameter|typedef|import|module)' |
+    grep -E '( == | != | && | \|\| | \+ | - | >= | > |1.b[01]|![a-z(]|~)' || true)
+  for kind in control data; do
+    count=$control
+    pattern="$control_words"
+    select=(grep -E "$pattern")
+    if [ "$kind" = data ]; then
+      count=$data
+      select=(grep -v -E "$pattern")
+    fi
+    [ "$count" -gt 0 ] || continue
+    printf '%s\n' "$candidates" | "${select[@]}" |
+      shuf -n "$count" --random-source=<(yes "$unit-$kind") |
+      while IFS= read -r hit; do
+        file=${hit%%:*}
+        rest=${hit#*:}
+        text=${rest#*:}
+        expression=$(mutate "$text") || continue
+        new=$(printf '%s\n' "$text" | sed "$expression")
+        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" "$text" "$new" "unassigned" >> "$table"
+        next_id=$((next_id + 1))
+        echo "draw: $unit $kind $file"
+      done
+    next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+  done
+done < "$allocation"
