@@ -21,17 +21,17 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - Target 1 at K = 8 on one engine. A level stage with one K-way minimum gives one survivor per cycle, so a vector takes K cycles a level and the slot takes 314,496 cycles against 166,500.
      - high
      - Every level stage delivers two survivors per cycle and interleaves as many vectors as its selection loop has cycles.
-     - aly_kb unit testbench rate measurement (not yet written); target 1 runs of the top-level testbench
+     - kb_throughput (2, 4 and 8 cycles per vector at K = 4, 8, 16), kb_corner (two picks from one parent); perf_target1_k8 and perf_target1_k16
    * - R2
      - Target 2 timed from the cycle the block accepts the last RE. A block that falls behind air rate accepts late, so the figure stays small while the real latency grows each symbol.
      - high
      - Latency is measured from the air arrival of a symbol's last RE, slots run back to back, and every RE beat must be accepted within the staging depth of its arrival.
-     - target 2 run of the top-level testbench (not yet runnable)
+     - perf_target2, with a staging-lag check that fails when the wait states are raised to 45%
    * - R3
      - Target 2 at G = 2 with 20% wait states needs 3.75 read cycles per RE against 3.63 of air time.
      - high
      - The read port's limit is stated (0.826 beats per cycle at G = 2, about 17% wait states) and target 2 runs at 10% wait states.
-     - target 2 runs at G = 2 and G = 12 (not yet runnable)
+     - perf_target2 seeds 0 (G = 2) and 1 (G = 12)
    * - R4
      - DFT-spread 1 × 3,240. Draining an IDFT bank at one vector per 2 cycles makes a bank's cycle 24,043 cycles against 23,786 for two symbols.
      - high
@@ -46,52 +46,52 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - At one-third load, enables driven by a stage's valid stay high nearly all the time when a stage holds several interleaved vectors.
      - high
      - Registers load per vector slot, only when that vector's result returns, and target 4 counts flop-weighted effective enables.
-     - target 4 measurement (not yet written)
+     - none yet; target 4 is not measured (``known_issues.rst``)
    * - R7
      - aly_qr sized for an 8 × 4 matrix takes 8 to 9 cycles for the augmented 12 × 4, so G = 2 needs 4.0 to 4.5 cycles per RE.
      - high
      - aly_qr decomposes the augmented 12 × 4 matrix every 6 cycles.
-     - aly_qr unit testbench rate measurement (not yet written)
+     - qr_throughput (6.000 cycles per decomposition)
    * - R8
      - An abort after 700 of 1,200 subcarriers leaves a partial symbol in a unit, so ABORT_DONE never rises or the next job is misaligned.
      - high
      - aly_rd sends an end-of-job marker for every in-flight job, every unit with per-group or per-symbol state drops it on the marker, and records are written after the marker and every B response.
-     - top-level abort test
+     - job_abort on both builds, each abort followed by jobs checked against the model; qr_abort
    * - R9
      - A symbol whose LLRs end part-way through a beat waits for the next symbol's LLRs, about 30,000 cycles for LTE-A 4 × 1,200 64-QAM.
      - high
      - aly_wr writes what it holds at every symbol end with that symbol's strobes, and the rest of the beat follows with the complementary strobes on the same ID.
-     - top-level jobs with allocations that end mid-beat, byte-exact strobe checks in the memory model
+     - job_random, job_two_codewords and perf_target2 seed 1, with byte-exact strobe checks in the memory model
    * - R10
      - A block reset while the fabric still owes beats on the fixed IDs lets old beats be taken as new data.
      - high
      - rst_n is the AXI reset of both interfaces, so the interconnect resets its side with the block.
-     - top-level reset-under-traffic test with an access in the first cycle after reset
+     - job_reset_traffic and reg_reset_mid_access, with memory models that drop their port state on reset
    * - R11
      - 72 one-PRB jobs with slow software overwrite unread completion records, and DONE set before the record's B response lets software read a stale record.
      - high
      - COMP_RD register, completion slots reserved at job start, and DONE after the record's own B response.
-     - top-level lagging-software test and record-before-interrupt check
+     - job_comp_lag, and the record-before-DONE check in every job test
    * - R12
      - A gated engine whose held ready reads high accepts a vector on an edge it never sees.
      - high
      - Every input ready is ANDed with the registered open state of the unit's gate, and a gate never closes while its unit is busy or woken.
-     - aly_pm checker in every simulation; tests run with test_en low
+     - aly_pm checker in every simulation, job_light_load; all tests run with test_en low
    * - R13
      - The augmented metric adds ‖x‖², so a 16-QAM bit can get the wrong sign and the list's best entry can differ from the linear decision.
      - high
      - aly_llr subtracts each entry's symbol energy before the bit minima.
-     - reference model self-test against exhaustive max-log
+     - test_maxlog of the reference model self-tests
    * - R14
      - At G = 2 with no storage for the decomposition latency, REs wait for their group's results, and a collector that reserves a slot per vector stalls the engine.
      - high
      - The channel stream reads ahead, group-result and join FIFOs are sized by Little's law, and engines freeze on registered output backpressure.
-     - target 1 runs at every granularity (not yet runnable); write backpressure in every top-level job test
+     - perf_target1_k8 seeds 0 to 3 (G = 2, 4, 6, 12); write backpressure in every top-level job test
    * - R15
      - An LTE-A job with codeword 0 at 64-QAM and codeword 1 at 16-QAM cannot be described with one modulation per job.
      - high
      - One modulation per codeword in the descriptor and per-position modulation in the engine.
-     - random two-codeword jobs with unequal modulations against the model
+     - job_two_codewords and job_random
    * - R16
      - In mixed traffic an NR CP-OFDM symbol behind an LTE-A DFT-spread symbol waits about 8,700 cycles at aly_qr and misses 3,000.
      - medium
@@ -101,12 +101,12 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - Nothing tells aly_rd which REs the estimator has written. A real SRAM answers at once, so a job started at the slot's start reads the previous slot's data and completes without error.
      - high
      - Paced jobs read RE records only as far as INPUT_CREDIT allows, and a symbol's header and channel are read once its first record has credit.
-     - top-level paced-job test whose memory returns current contents
+     - job_paced and perf_target2, whose memory returns its current contents and whose REs are credited at air time
    * - C2
      - With 63 records unconsumed and 8 jobs queued, every job passes a check that counts only written records, and 71 records go into 64 slots.
      - high
      - A job starts only while (JOB_SEQ − COMP_RD) mod 128 is below 64, which counts started jobs whose records are not yet written.
-     - top-level lagging-software test
+     - job_comp_lag (63 records unconsumed, 8 jobs queued, exactly one starts)
    * - C3
      - NOISE_FLOOR is a received power but would also be loaded into the dimensionless covariance Σ_w, so scaling y, H and σ together changes DFT-spread LLRs.
      - medium

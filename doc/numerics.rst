@@ -281,3 +281,14 @@ counts as either), and ``aly_llr`` asserts this.
 A list with no valid entry gives zero for every LLR of the RE. Bits of
 layers beyond the job's layer count are not written. For linear jobs
 ``aly_llr`` passes the LLRs of ``aly_lin`` unchanged.
+
+DFT-spread
+----------
+
+The DFT-spread path (aly_idft and aly_white) is not built in this release.
+One rule for it is fixed now. NOISE_FLOOR is a received power and is used
+only to clamp σ² in the input normalization. The residual-interference
+covariance Σ_w = Φ − Φ² is dimensionless, so its diagonal is loaded with a
+dimensionless constant of one least significant bit of the Σ_w format, never
+with NOISE_FLOOR. Scaling y, H and σ together then leaves every LLR
+unchanged in both modes.

@@ -507,7 +507,7 @@ covers.
    * - ``job_comp_lag``
      - 63 records left unconsumed and 8 jobs queued: exactly one starts, then
        one more per consumed record
-     - R11
+     - R11, C2
    * - ``job_w1c_race``
      - the latencies from a record's B response to ``irq_done`` rising and
        from a W1C to it falling are measured, then record B responses are
@@ -557,7 +557,7 @@ covers.
    * - ``job_paced``
      - paced and unpaced jobs mixed, REs written at air time, no RE read
        before credit
-     -
+     - C1
    * - ``job_light_load``
      - single small jobs with idle gaps so clock gates close and reopen,
        PM_STATUS bits of absent units zero
@@ -572,6 +572,12 @@ covers.
    * - ``perf_target2_dfts``
      - target 2 for DFT-spread, and both slots against the model
      - R2, R4, R9
+
+Planned once DFT-spread is built: a scaling test that runs one job twice,
+the second time with y, H and σ² scaled together by 2^10 (exponent fields
+shifted, NOISE_FLOOR scaled with them), and requires identical LLRs in both
+modes (C3), and a mixed-traffic run that reports the wait of a CP-OFDM
+symbol queued behind a DFT-spread symbol (R16).
 
 Reference model
 ---------------

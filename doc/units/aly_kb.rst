@@ -93,9 +93,9 @@ Reset
 ``rst_n`` clears every slot, buffer and pipeline valid, the freeze and the
 output FIFO. Datapath registers are not reset and are never read before
 they are loaded. During reset ``disp_kb_ready``, ``kb_coll_valid`` and
-``busy`` are low. Ready can rise after the first rising edge of ``clk`` after
-``rst_n`` rises, so the first vector is accepted on the second edge at the
-earliest, provided ``gate_open`` is high.
+``busy`` are low. Ready stays low until the first rising edge of ``clk``
+after ``rst_n`` rises and is high after it, so a vector offered from the
+start is accepted on the second edge, provided ``gate_open`` is high.
 
 Arithmetic
 ----------

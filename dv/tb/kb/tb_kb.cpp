@@ -628,6 +628,7 @@ class KbBench {
     bool was_stalled = false;
     List stalled{};
     bool first_cycle = true;
+    bool second_cycle = false;
     int idle = 0;
     const uint64_t start = unit_.cycle();
     while (out < vectors.size() && !unit_.stopped()) {
@@ -654,8 +655,11 @@ class KbBench {
       top().gate_open = gate;
       unit_.eval();
       if (!gate) unit_.check(!top().vector_ready, "disp_kb_ready high with gate_open low");
-      if (first_cycle && presenting && gate)
-        unit_.check(top().vector_ready, "vector not accepted on the first edge after reset");
+      if (first_cycle)
+        unit_.check(!top().vector_ready, "vector accepted on the first edge after reset");
+      if (second_cycle && presenting && gate)
+        unit_.check(top().vector_ready, "vector not accepted on the second edge after reset");
+      second_cycle = first_cycle;
       first_cycle = false;
       if (next > out)
         unit_.check(top().busy, "busy low with %zu vectors in the engine", next - out);

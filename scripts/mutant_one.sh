@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Apply one mutant to a copy of the repository and run its catching test
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+id=$1
+work=$2
+row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
+IFS=$'\t' read -r _ unit kind file old new test <<< "$row"
+copy=$work/$id
+rm -rf "$copy"
+mkdir -p "$copy"
+cp -r rtl dv sw scripts "$copy"/
+
+# apply the one-line fault to the copy only
+if ! OLD="$old" NEW="$new" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+hits = [i for i, line in enumerate(lines) if line == os.environ["OLD"]]
+if len(hits) != 1:
+    sys.exit(1)
+lines[hits[0]] = os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+then
+  echo "mutant $id: line not found once in $file"
+  echo "broken line" > "$work/$id.result"
+  exit 0
+fi
+
+echo "mutant $id ($unit $kind): running $test"
+if (cd "$copy" && ALY_BUILD_JOBS=2 scripts/run_one.sh "$test") > "$copy/run.log" 2>&1; then
+  echo "mutant $id: SURVIVED"
+  echo "survived" > "$work/$id.result"
+elif grep -q "^BUILD FAILED" "$copy/run.log"; then
+  echo "mutant $id: does not build"
+  echo "broken build" > "$work/$id.result"
+else
+  echo "mutant $id: killed"
+  echo "killed" > "$work/$id.result"
+fi
