@@ -41,7 +41,7 @@ test:
 
 # full-size synthesis and slow-corner timing, outside CI
 synth:
-	scripts/synth.sh large $(BUILD)/synth
+	scripts/synth.sh large $(BUILD)/syn
 
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants

@@ -17,5 +17,6 @@ Aylsham-LSD
    units/aly_llr
    units/aly_wr
    verification
+   implementation
    design_review
    known_issues

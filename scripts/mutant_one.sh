@@ -12,19 +12,19 @@ rm -rf "$copy"
 mkdir -p "$copy"
 cp -r rtl dv sw scripts "$copy"/
 
-# apply the one-line fault to the copy only
+# apply the fault to the first line equal to the old text, in the copy only
 if ! OLD="$old" NEW="$new" python3 - "$copy/$file" <<'PY'
 import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
 hits = [i for i, line in enumerate(lines) if line == os.environ["OLD"]]
-if len(hits) != 1:
+if not hits:
     sys.exit(1)
 lines[hits[0]] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
 then
-  echo "mutant $id: line not found once in $file"
+  echo "mutant $id: line not found in $file"
   echo "broken line" > "$work/$id.result"
   exit 0
 fi

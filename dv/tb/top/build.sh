@@ -37,6 +37,7 @@ params="-GNUM_LAYERS=$1 -GNUM_ANTENNAS=$2 -GNUM_ENGINES=$3 -GKBEST_MAX=$4 -GPRB_
 [ "$top" = aly_top ] || params=""
 out=${ALY_OUT:-build/top/$build}
 
+mkdir -p "$out"
 echo "building $build testbench ($top) into $out"
 verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

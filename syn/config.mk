@@ -1,0 +1,46 @@
+# Aylsham-LSD synthesis configuration for the OpenROAD flow, ASAP7
+
+ALY_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ALY_ROOT := $(patsubst %/,%,$(dir $(ALY_SYN_DIR)))
+ALY_BUILD ?= large
+ALY_TOP ?= aly_top
+ALY_SOURCES := $(addprefix $(ALY_ROOT)/,$(shell cat $(ALY_ROOT)/rtl/$(ALY_BUILD).f))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(ALY_TOP)
+export DESIGN_NICKNAME = $(ALY_BUILD)_$(ALY_TOP)
+
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(ALY_SOURCES)
+export VERILOG_DEFINES = -DALY_ASAP7
+export SDC_FILE = $(ALY_SYN_DIR)/constraint.sdc
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Infer memories only where asked, so unpacked flop arrays inside the units
+# (list and level registers read at constant indices) are synthesized as
+# registers. Every RAM goes through the wrappers, which place arrays over
+# 4,096 bits in macros.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
+
+# Keep large modules of a whole build as hierarchy, so area and timing can
+# be read per unit. A single unit is synthesized flat.
+ifneq ($(filter aly_top aly_top_small,$(ALY_TOP)),)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+endif
+
+# register-file and SRAM macros used by the RAM wrappers
+ALY_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(ALY_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ALY_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
