@@ -14,7 +14,7 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint elab test synth pnr mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 

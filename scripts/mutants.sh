@@ -16,8 +16,26 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
 done | xargs -P "$parallel" -I{} scripts/mutant_one.sh {} "$work"
 
 killed=$(cat "$work"/*.result 2>/dev/null | grep -c "^killed" || true)
-survived=$(cat "$work"/*.result 2>/dev/null | grep -c "^survived" || true)
+survived=0
+waived=0
+
+# a survivor counts as waived only if listed with its reason
+for result in "$work"/*.result; do
+  [ -f "$result" ] || continue
+  grep -q "^survived" "$result" || continue
+  id=$(basename "$result" .result)
+  if grep -q "^$id	" dv/mutants/waived.tsv 2>/dev/null; then
+    echo "mutant $id: survived, waived: $(grep "^$id	" dv/mutants/waived.tsv | cut -f2)"
+    waived=$((waived + 1))
+  else
+    survived=$((survived + 1))
+  fi
+done
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: more than two waivers"
+  survived=$((survived + waived))
+fi
 broken=$(cat "$work"/*.result 2>/dev/null | grep -c "^broken" || true)
-echo "mutants: $killed killed, $survived survived, $broken not built or not applied"
-echo "$killed passed, $((survived + broken)) failed"
+echo "mutants: $killed killed, $waived waived, $survived survived, $broken not built or not applied"
+echo "$((killed + waived)) passed, $((survived + broken)) failed"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -4,7 +4,8 @@ ALY_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 ALY_ROOT := $(patsubst %/,%,$(dir $(ALY_SYN_DIR)))
 ALY_BUILD ?= large
 ALY_TOP ?= aly_top
-ALY_SOURCES := $(addprefix $(ALY_ROOT)/,$(shell cat $(ALY_ROOT)/rtl/$(ALY_BUILD).f))
+# expand nested file lists (-f lines) into one list of sources
+ALY_SOURCES := $(addprefix $(ALY_ROOT)/,$(shell cd $(ALY_ROOT) && awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' rtl/$(ALY_BUILD).f))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(ALY_TOP)
