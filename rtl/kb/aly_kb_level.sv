@@ -51,18 +51,23 @@ module aly_kb_level
     return (buffer == local_buffer_t'(LOAD_BUFFERS - 1)) ? '0 : buffer + 1'b1;
   endfunction
 
+  // Keep the buffers and the selection state in packed arrays, and read a
+  // row once before picking fields from it. Yosys turns unpacked arrays into
+  // memories and builds a full-row multiplexer for every indexed field, which
+  // on the full-size engine needs more memory than the CI machine has.
+
   // parent buffers per slot
-  kb_work_t work_q[SLOTS][LOAD_BUFFERS];
-  kb_parent_t load_q[SLOTS][LOAD_BUFFERS][PARENTS];
-  logic [PARENTS-1:0] load_valid_q[SLOTS][LOAD_BUFFERS];
+  kb_work_t [SLOTS-1:0][LOAD_BUFFERS-1:0] work_q;
+  kb_parent_t [SLOTS-1:0][LOAD_BUFFERS-1:0][PARENTS-1:0] load_q;
+  logic [SLOTS-1:0][LOAD_BUFFERS-1:0][PARENTS-1:0] load_valid_q;
   logic [LOAD_BUFFERS-1:0] complete_q[SLOTS];
-  count_t parents_q[SLOTS][LOAD_BUFFERS];
+  count_t [SLOTS-1:0][LOAD_BUFFERS-1:0] parents_q;
   local_buffer_t fill_ptr_q[SLOTS];
   local_buffer_t select_ptr_q[SLOTS];
   logic [OCCUPANCY_W-1:0] occupancy_q[SLOTS];
 
   // selection state per slot
-  kb_parent_t select_q[SLOTS][PARENTS];
+  kb_parent_t [SLOTS-1:0][PARENTS-1:0] select_q;
   logic [SLOTS-1:0] active_q;
   count_t target_q[SLOTS];
   count_t emitted_q[SLOTS];
@@ -116,18 +121,24 @@ module aly_kb_level
   logic launch;
   count_t launch_target;
   logic [8:0] launch_children;
+  kb_work_t launch_work;
+  kb_parent_t [PARENTS-1:0] launch_load;
+  logic [PARENTS-1:0] launch_load_valid;
 
   assign launch_slot = (phase == slot_t'(SLOTS - 1)) ? '0 : phase + 1'b1;
   assign launch_buffer = select_ptr_q[launch_slot];
   assign launch = run && !active_q[launch_slot] && complete_q[launch_slot][launch_buffer]
       && down_slot_free[launch_slot];
+  assign launch_work = work_q[launch_slot][launch_buffer];
+  assign launch_load = load_q[launch_slot][launch_buffer];
+  assign launch_load_valid = load_valid_q[launch_slot][launch_buffer];
   assign launch_children = 9'(parents_q[launch_slot][launch_buffer]) * 9'(level_points(
-      work_q[launch_slot][launch_buffer], LEVEL, NUM_LAYERS
+      launch_work, LEVEL, NUM_LAYERS
   ));
   assign launch_target = (launch_children < 9'(kbest_size(
-      work_q[launch_slot][launch_buffer].kbest
+      launch_work.kbest
   ))) ? count_t'(launch_children) : count_t'(kbest_size(
-      work_q[launch_slot][launch_buffer].kbest
+      launch_work.kbest
   ));
 
   // decode reservations and releases
@@ -160,17 +171,25 @@ module aly_kb_level
         end
         if (up_forward_valid && up_forward_slot == slot_t'(slot)) begin
           fill_ptr_q[slot] <= next_buffer(fill_ptr_q[slot]);
-          load_valid_q[slot][next_buffer(fill_ptr_q[slot])] <= '0;
         end
         if (release_buffer[slot]) begin
           select_ptr_q[slot] <= next_buffer(select_ptr_q[slot]);
-          complete_q[slot][launch_buffer] <= 1'b0;
         end
         for (int unsigned buffer = 0; buffer < LOAD_BUFFERS; buffer++) begin
+          if (up_forward_valid && up_forward_slot == slot_t'(slot) && next_buffer(
+                  fill_ptr_q[slot]
+              ) == local_buffer_t'(buffer)) begin
+            load_valid_q[slot][buffer] <= '0;
+          end
+          if (release_buffer[slot] && launch_buffer == local_buffer_t'(buffer)) begin
+            complete_q[slot][buffer] <= 1'b0;
+          end
           if (expand_slot == slot_t'(slot) && expand_buffer == buffer_t'(buffer)) begin
-            for (int unsigned lane = 0; lane < LANES; lane++) begin
-              if (expand_lane_valid[lane] && entry_index(lane) < PARENTS) begin
-                load_valid_q[slot][buffer][parent_t'(entry_index(lane))] <= 1'b1;
+            for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+              for (int unsigned lane = 0; lane < LANES; lane++) begin
+                if (expand_lane_valid[lane] && entry_index(lane) == parent) begin
+                  load_valid_q[slot][buffer][parent] <= 1'b1;
+                end
               end
             end
             if (expand_done) begin
@@ -196,9 +215,11 @@ module aly_kb_level
         if (hit && expand_done) begin
           parents_q[slot][buffer] <= expand_count;
         end
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          if (hit && expand_lane_valid[lane] && entry_index(lane) < PARENTS) begin
-            load_q[slot][buffer][parent_t'(entry_index(lane))] <= expand_parent[lane];
+        for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            if (hit && expand_lane_valid[lane] && entry_index(lane) == parent) begin
+              load_q[slot][buffer][parent] <= expand_parent[lane];
+            end
           end
         end
       end
@@ -210,26 +231,27 @@ module aly_kb_level
   logic merge_valid;
   slot_t merge_slot;
   kb_pair_t merge_pair;
+  kb_parent_t [PARENTS-1:0] turn_select;
+
+  assign turn_select = select_q[phase];
 
   always_comb begin
-    for (int unsigned parent = 0; parent < K_MAX; parent++) begin
-      leaf[parent] = '0;
-      if (parent < PARENTS) begin
-        leaf[parent].first = '{
-            valid: select_q[phase][parent].first.valid,
-            distance: select_q[phase][parent].first.distance,
-            parent: rank_t'(parent),
-            second: 1'b0,
-            symbol: select_q[phase][parent].first.symbol
-        };
-        leaf[parent].second = '{
-            valid: select_q[phase][parent].second.valid,
-            distance: select_q[phase][parent].second.distance,
-            parent: rank_t'(parent),
-            second: 1'b1,
-            symbol: select_q[phase][parent].second.symbol
-        };
-      end
+    leaf = '0;
+    for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+      leaf[parent].first = '{
+          valid: turn_select[parent].first.valid,
+          distance: turn_select[parent].first.distance,
+          parent: rank_t'(parent),
+          second: 1'b0,
+          symbol: turn_select[parent].first.symbol
+      };
+      leaf[parent].second = '{
+          valid: turn_select[parent].second.valid,
+          distance: turn_select[parent].second.distance,
+          parent: rank_t'(parent),
+          second: 1'b1,
+          symbol: turn_select[parent].second.symbol
+      };
     end
   end
 
@@ -327,8 +349,8 @@ module aly_kb_level
       if (launch && launch_slot == slot_t'(slot)) begin
         target_q[slot] <= launch_target;
         emitted_q[slot] <= '0;
-        diag_q[slot] <= work_q[slot][launch_buffer].rs_diag[POSITION];
-        points_q[slot] <= level_points(work_q[slot][launch_buffer], LEVEL, NUM_LAYERS);
+        diag_q[slot] <= launch_work.rs_diag[POSITION];
+        points_q[slot] <= level_points(launch_work, LEVEL, NUM_LAYERS);
       end
       if (run && merge_valid && !round_final && merge_slot == slot_t'(slot)) begin
         emitted_q[slot] <= emitted_next;
@@ -336,7 +358,7 @@ module aly_kb_level
     end
     if (launch) begin
       down_forward_slot <= launch_slot;
-      down_forward_work <= work_q[launch_slot][launch_buffer];
+      down_forward_work <= launch_work;
     end
     if (run && merge_valid) begin
       down_slot  <= merge_slot;
@@ -430,11 +452,11 @@ module aly_kb_level
         logic here;
         here = run && update_q[1] && update_slot_q[1] == slot_t'(slot);
         if (launch && launch_slot == slot_t'(slot)) begin
-          select_q[slot][parent] <= load_q[slot][launch_buffer][parent];
-          select_q[slot][parent].first.valid <= load_valid_q[slot][launch_buffer][parent]
-              && load_q[slot][launch_buffer][parent].first.valid;
-          select_q[slot][parent].second.valid <= load_valid_q[slot][launch_buffer][parent]
-              && load_q[slot][launch_buffer][parent].second.valid;
+          select_q[slot][parent] <= launch_load[parent];
+          select_q[slot][parent].first.valid <= launch_load_valid[parent]
+              && launch_load[parent].first.valid;
+          select_q[slot][parent].second.valid <= launch_load_valid[parent]
+              && launch_load[parent].second.valid;
         end else if (here && update_first_q[1] == rank_t'(parent)) begin
           if (update_same_q[1]) begin
             select_q[slot][parent].first  <= new_child[0];
