@@ -42,7 +42,7 @@ Targets
    * - make pnr on both builds
      - Not run.
    * - make synth timing at 333 MHz
-     - See ``implementation.rst`` for what was run.
+     - Not obtained. The flow, its configuration and the RAM macro mapping are in place (``implementation.rst``), but neither the whole large build nor aly_qr alone finished synthesis in the time available (the large build holds about 1,055,000 bits of arrays and aly_qr alone reached 1.18 million generic gates). No slack figure exists yet.
 
 Failing tests
 -------------
@@ -54,6 +54,14 @@ Failing tests
      - reason
    * - job_dfts, job_abort_dfts, perf_target2_dfts (large build)
      - DFT-spread is not built or modelled, so these tests fail at their first check.
+   * - mutant M04 (aly_rd busy term)
+     - Survives job_random and job_paced. A wrong busy could let the gate of aly_rd close while a paced job waits for credit, which needs a test with long credit gaps and a short PM_IDLE.
+   * - mutant M09 (rounding of a Cholesky row in aly_mmse)
+     - Survives job_random and job_corners. The one-LSB rounding change is absorbed by later rounding in the cases run; no test yet shows it or proves it equivalent.
+   * - mutant M10 (reset value of a first-beat flag in aly_qr)
+     - Survives qr_random and qr_layers. The flag is read only together with its valid, which resets low, so the mutant appears equivalent, but no eqy proof has been run.
+   * - mutant M18 (reset state of the aly_pm gates)
+     - Survives job_light_load. Gates that start closed differ only in PM_STATUS during the first PM_IDLE cycles after reset, which no test reads.
 
 Weaknesses
 ----------
@@ -75,3 +83,11 @@ Weaknesses
      - aly_lin takes one item every 2 cycles, which will not carry single-layer DFT-spread samples at one per cycle.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
+   * - K-best engine area
+     - Each engine holds about 400 kbit of flops (parent buffers and selection state of five interleaved vectors per level), read in parallel so they cannot move to RAM macros as they are. With aly_qr this makes synthesis very slow and the large build much bigger than its logic needs.
+   * - flop arrays over 4,096 bits
+     - Besides the aly_mmse FIFOs, the output FIFO of each engine (4 × 1,108 bits) and the level registers of aly_kb are flop arrays, against the rule that arrays over 4,096 bits map to macros.
+   * - unit testbench coverage
+     - The unit testbenches run the large build's parameters only, and aly_qr's runs hold ``gate_open`` high.
+   * - CI time
+     - ``make lint elab test mutants`` takes about 40 minutes on 8 cores, against an aim of ten, mostly Verilator builds of the two top-level testbenches and of one copy per mutant.
