@@ -60,6 +60,8 @@ Failing tests
      - Survives job_random and job_corners. The one-LSB rounding change is absorbed by later rounding in the cases run; no test yet shows it or proves it equivalent.
    * - mutant M10 (reset value of a first-beat flag in aly_qr)
      - Survives qr_random and qr_layers. The flag is read only together with its valid, which resets low, so the mutant appears equivalent, but no eqy proof has been run.
+   * - mutant M20 (busy term of an aly_kb level stage)
+     - Survives kb_random. The engine's busy output has other terms that stay high while a level holds vectors in the runs made, so the fault is not seen; a test that closes the engine gate while only one level is occupied would show it.
    * - mutant M18 (reset state of the aly_pm gates)
      - Survives job_light_load. Gates that start closed differ only in PM_STATUS during the first PM_IDLE cycles after reset, which no test reads.
 

@@ -961,3 +961,32 @@ steep curve and loses 0.053 dB.
 DFT-spread jobs are not measured, because the model does not cover them
 (see "Not modelled yet"). The figures hold for the bit-true model, to which
 the top-level testbench holds the RTL byte for byte.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs: one-line faults applied to a copy of
+the repository and run against the test named in their row of
+``dv/mutants/table.tsv``, which must fail. ``dv/mutants/README.rst`` gives
+the rules of the draw. ``make mutants`` runs the rows of the units listed
+in ``dv/mutants/active.txt``, three copies at a time, and prints one line
+per mutant and a summary.
+
+23 of the 30 rows are drawn. The shares of aly_idft (4) and aly_white (3)
+are drawn when those units exist. A waived survivor is listed with its
+reason in ``dv/mutants/waived.tsv`` (at most two). A survivor that is
+neither killed nor waived is a known issue in ``known_issues.rst`` and is
+named in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - mutants
+   * - killed
+     - M01, M02, M05, M06, M07, M08, M11, M12, M13, M14, M16, M17, M19,
+       M21, M22, M23
+   * - waived (unreachable in the shipped builds, or equivalent)
+     - M03, M15
+   * - survived, listed as known issues
+     - M04, M09, M10, M18, M20
