@@ -92,4 +92,4 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches run the large build's parameters only, and aly_qr's runs hold ``gate_open`` high.
    * - CI time
-     - ``make lint elab test mutants`` takes about 40 minutes on 8 cores, against an aim of ten, mostly Verilator builds of the two top-level testbenches and of one copy per mutant.
+     - ``make lint elab test mutants`` took 25 minutes in a fresh clone on 8 cores, against an aim of ten, mostly Verilator builds of the two top-level testbenches and of one copy per mutant.
