@@ -2,7 +2,6 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-JOBS ?= 2
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
@@ -37,7 +36,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # self-checking tests
 test:
-	scripts/run_tests.sh $(BUILD)/test $(JOBS)
+	scripts/run_tests.sh $(BUILD)/test
 
 # full-size synthesis and slow-corner timing, outside CI
 synth:

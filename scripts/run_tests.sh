@@ -10,22 +10,23 @@ passed=0
 failed=0
 known_failed=0
 
-# run one suite, then count its PASS and FAIL lines against the known list
+# run one suite, then take its summary and check its FAIL lines against the known list
 suite() {
   local name=$1
   shift
   local log=$out/$name.log
   echo "test: suite $name"
   "$@" 2>&1 | tee "$log" | grep -E "^(PASS|FAIL|building|running)" || true
-  if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" "$log"; then
+  local summary
+  summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  if [ -z "$summary" ]; then
     echo "test: suite $name ended without a summary line"
     failed=$((failed + 1))
     return
   fi
-  local pass_count
-  pass_count=$(grep -cE "^PASS" "$log" || true)
-  local summary_pass
-  summary_pass=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1 | cut -d' ' -f1)
+  local summary_pass summary_fail listed
+  summary_pass=$(echo "$summary" | cut -d' ' -f1)
+  summary_fail=$(echo "$summary" | cut -d' ' -f3)
   passed=$((passed + summary_pass))
   while IFS= read -r line; do
     key=$(echo "$line" | sed -E 's/^FAIL ([^:]*).*/\1/')
@@ -36,14 +37,12 @@ suite() {
       failed=$((failed + 1))
     fi
   done < <(grep -E "^FAIL" "$log")
-  local summary_fail
-  summary_fail=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1 | cut -d' ' -f3)
-  local listed
+
+  # failures the suite counted without a FAIL line of their own
   listed=$(grep -cE "^FAIL" "$log" || true)
   if [ "$summary_fail" -gt "$listed" ]; then
     failed=$((failed + summary_fail - listed))
   fi
-  : "$pass_count"
 }
 
 suite model dv/tests/model/run.sh
