@@ -285,10 +285,125 @@ layers beyond the job's layer count are not written. For linear jobs
 DFT-spread
 ----------
 
-The DFT-spread path (aly_idft and aly_white) is not built in this release.
-One rule for it is fixed now. NOISE_FLOOR is a received power and is used
-only to clamp σ² in the input normalization. The residual-interference
-covariance Σ_w = Φ − Φ² is dimensionless, so its diagonal is loaded with a
-dimensionless constant of one least significant bit of the Σ_w format, never
-with NOISE_FLOOR. Scaling y, H and σ together then leaves every LLR
-unchanged in both modes.
+In a DFT-spread job ``aly_mmse`` equalizes every subcarrier, ``aly_idft``
+transforms each layer of the symbol back to the time domain, and
+``aly_white`` whitens the time samples before ``aly_qr`` and the engines
+detect them as in CP-OFDM. The whitening arithmetic is given under
+`Whitening`_.
+
+NOISE_FLOOR is a received power and is used only to clamp σ² in the input
+normalization. The residual-interference covariance Σ_w = Φ − Φ² is
+dimensionless, so its diagonal is loaded with a dimensionless constant of
+one least significant bit of the Σ_w format, never with NOISE_FLOOR.
+Scaling y, H and σ together then leaves every LLR unchanged in both modes.
+
+Inverse DFT
+~~~~~~~~~~~
+
+For a symbol of M subcarriers (M = 12 · NUM_PRB), ``aly_idft`` computes
+for every layer l of the job the unnormalized inverse transform
+
+  Z_t,l = Σ over k of x̂_k,l · e^(+j2πkt/M),   t = 0 … M − 1,
+
+in block floating point. It delivers an 18-bit mantissa z_t,l
+(``idft_t``, both components) and one block exponent E_l per layer and
+symbol (``idft_exp_t``, 5 bits unsigned), with
+
+  Z_t,l ≈ z_t,l · 2^(E_l − 14).
+
+The 1/√M of a unitary transform is not applied by ``aly_idft``.
+``aly_white`` applies 2^E_l / √M together with its whitening.
+
+Radix plan. M = 2^α · 3^β · 5^γ with α ≥ 2 and β ≥ 1. The transform runs
+P passes with radices r_1 … r_P in this order: ⌊α/2⌋ passes of radix 4, one
+pass of radix 2 if α is odd, β passes of radix 3, then γ passes of radix 5.
+For example 1,200 runs 4, 4, 3, 5, 5 and 3,240 runs 4, 2, 3, 3, 3, 3, 5.
+
+Passes. Each layer is held in an array A[0 … M − 1] of complex integers,
+loaded with A[k] = x̂_k,l as the integers of ``eq_t`` (14 fraction bits),
+and its exponent starts at E_l = 0. Pass p has radix r = r_p, block length
+N_p = M / (r_1 · … · r_(p−1)) and span S_p = N_p / r. For every block
+b in [0, M/N_p) and every j in [0, S_p), with base = b · N_p + j:
+
+1. x_n = A[base + n · S_p] for n = 0 … r − 1.
+2. y_m = Σ over n of x_n · Ω_r((n · m) mod r) for m = 0 … r − 1, exactly.
+3. u_m = rnd_(15 + s)(y_m), each component, where s is the pass shift
+   below.
+4. A[base + m · S_p] = sat_18(rnd_15(u_m · W(j · m · M / N_p))), each
+   component of the exact complex product.
+
+E_l grows by s after every pass. Ω_r(q) = round(2^15 cos(2πq/r)) + j
+round(2^15 sin(2πq/r)), rounded half up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - r
+     - Ω_r(0)
+     - Ω_r(1)
+     - Ω_r(2)
+     - Ω_r(3)
+     - Ω_r(4)
+   * - 2
+     - 32768
+     - −32768
+     -
+     -
+     -
+   * - 3
+     - 32768
+     - −16384 + 28378j
+     - −16384 − 28378j
+     -
+     -
+   * - 4
+     - 32768
+     - 32768j
+     - −32768
+     - −32768j
+     -
+   * - 5
+     - 32768
+     - 10126 + 31164j
+     - −26510 + 19261j
+     - −26510 − 19261j
+     - 10126 − 31164j
+
+Block floating point. Before each pass, the peak P of a layer is the
+largest max(``|re|``, ``|im|``) over its M array entries (over the loaded
+input before pass 1). With h = 17 − bitlength(P), where bitlength(0) = 0,
+the shift of the pass is s = max(0, g_r − h), with g_2 = 2 and
+g_3 = g_4 = g_5 = 3. A radix-r pass grows a component by less than r√2,
+so every u_m and every stored entry stays below 2^17 and the saturation
+in step 4 never acts. Each layer has its own shift, so a weak layer keeps
+its precision beside a strong one.
+
+Twiddles. W(q) for an integer q in [0, M) is read from a quarter-wave
+table at a turn index of 12 bits:
+
+1. a = rnd_20(q · STEP_M) mod 4096, where STEP_M = round(2^32 / M) from a
+   table of the 53 sizes.
+2. With QW[i] = round(2^15 · sin(2πi / 4096)) for i = 0 … 1024, rounded
+   half up, and a = 1024h + i (h = 0 … 3, i = 0 … 1023), W(q) is
+   QW[1024 − i] + j QW[i] for h = 0, −QW[i] + j QW[1024 − i] for h = 1,
+   −QW[1024 − i] − j QW[i] for h = 2, and QW[i] − j QW[1024 − i] for h = 3.
+
+W(0) is exactly 2^15, so a twiddle of index zero leaves u_m unchanged.
+``scripts/gen_tables.py`` generates QW and STEP_M.
+
+Output order. After the last pass, Z_t,l is at position
+ρ(t) = Σ over p of t_p · S_p, where t = t_1 + r_1 (t_2 + r_2 (t_3 + …))
+writes t in mixed radix with the digits of the passes in order. The unit
+drains the samples in natural order t = 0 … M − 1, all layers of one t in
+one item.
+
+Accuracy. Against the exact transform Σ x̂_k e^(+j2πkt/M) of the same
+input, the output error over a symbol, ‖z · 2^(E − 14) − Z‖ / ‖Z‖, is at
+most 2^−9 for every size and full-scale random input. The twiddle phase
+resolution of 1/4096 turn dominates this error. ``verification.rst`` gives
+the measured error per size.
+
+Whitening
+~~~~~~~~~
+
+The bit-true arithmetic of ``aly_white`` is in ``units/aly_white.rst``.

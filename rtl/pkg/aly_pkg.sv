@@ -96,6 +96,15 @@ package aly_pkg;
   localparam int unsigned RECIP_LATENCY = 4;
   localparam int unsigned ARITH_EXP_W = 7;
 
+  // DFT-spread transform, see the numerical specification
+  localparam int unsigned IDFT_W = 18;
+  localparam int unsigned IDFT_EXP_W = 5;
+  localparam int unsigned TWIDDLE_W = 17;
+  localparam int unsigned TWIDDLE_FRAC = 15;
+  localparam int unsigned TWIDDLE_TURN_W = 12;
+  localparam int unsigned TWIDDLE_STEP_W = 32;
+  localparam int unsigned DFTS_SIZES = 53;
+
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [SYMBOL_W-1:0] symbol_t;
   typedef logic [SUBCARRIER_W-1:0] subcarrier_t;
@@ -113,6 +122,8 @@ package aly_pkg;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic signed [IDFT_W-1:0] idft_t;
+  typedef logic [IDFT_EXP_W-1:0] idft_exp_t;
 
   typedef struct packed {
     sample_t re;
@@ -128,6 +139,11 @@ package aly_pkg;
     eq_t re;
     eq_t im;
   } eq_cplx_t;
+
+  typedef struct packed {
+    idft_t re;
+    idft_t im;
+  } idft_cplx_t;
 
   // descriptor encodings
   typedef enum logic [1:0] {
@@ -267,6 +283,15 @@ package aly_pkg;
     bias_t [LAYERS_MAX-1:0] bias;
     gain_t [LAYERS_MAX-1:0] gain;
   } eq_item_t;
+
+  // aly_idft to aly_white: one time sample of every layer, mantissas with
+  // the block exponent of each layer
+  typedef struct packed {
+    item_hdr_t hdr;
+    subcarrier_t sample;
+    idft_cplx_t [LAYERS_MAX-1:0] z;
+    idft_exp_t [LAYERS_MAX-1:0] exponent;
+  } idft_item_t;
 
   // aly_lin to the dispatcher: seed (natural order) or linear LLRs
   typedef struct packed {
