@@ -15,9 +15,14 @@ from job start until the job's completion record is acknowledged.
              ^  |                          | chan   | re                    |
              |  +-- context table          +--fork--+--fork                 |
              |                             |        |                      |
-             |                          aly_qr    aly_mmse                 |
-             |                             |        |                      |
-             |                             |      aly_lin                  |
+             |                             |      aly_mmse --> aly_idft    |
+             |                             |        |    \        |        |
+             |                             |        |     ginv    v        |
+             |                             |        |      \-> aly_white   |
+             |                             |        |         |    |       |
+             |                          [merge]<--chan, re----+    |       |
+             |                             |     [merge]<----------+       |
+             |                          aly_qr    aly_lin                  |
              |                             v        v                      |
              |                        aly_kb_array (dispatch, engines,     |
              |                                      collect)               |
@@ -65,8 +70,33 @@ mark the first and last data items of a symbol in that stream.
    * - eq
      - ``eq_item_t``
      - aly_mmse
-     - aly_lin
+     - aly_lin (CP-OFDM jobs), aly_idft (DFT-spread jobs)
      - one per RE item, marker included
+   * - ginv
+     - ``ginv_item_t``
+     - aly_mmse
+     - aly_white
+     - one per channel group of a DFT-spread job, then the marker
+   * - time
+     - ``idft_item_t``
+     - aly_idft
+     - aly_white
+     - one per time sample, then the marker
+   * - white chan
+     - ``chan_item_t``
+     - aly_white
+     - aly_qr (chan merge)
+     - one group of L columns per symbol of a K-best job with more than one layer, then the marker
+   * - white re
+     - ``re_item_t``
+     - aly_white
+     - aly_qr (re merge)
+     - one per time sample, then the marker
+   * - white lin
+     - ``eq_item_t``
+     - aly_white
+     - aly_lin (merge)
+     - one per time sample, then the marker
    * - lin
      - ``lin_item_t``
      - aly_lin
@@ -95,6 +125,59 @@ stream. Consumers accept channel
 columns whenever their group-result FIFO has space and accept an RE only
 once its group's result is at the head, so aly_rd keeps separate staging
 space for the two streams and each can progress while the other is held.
+
+DFT-spread path
+---------------
+
+A DFT-spread job reads its REs and channel groups like a CP-OFDM job, and
+``aly_mmse`` equalizes every subcarrier with the weights of its group. From
+there the job takes its own path, given in ``numerics.rst`` under
+"DFT-spread":
+
+1. The forks after ``aly_rd`` send the chan and re items of a DFT-spread
+   job, markers included, to ``aly_mmse`` only.
+2. ``aly_mmse`` sends the eq items of a DFT-spread job to ``aly_idft`` and
+   those of a CP-OFDM job to ``aly_lin``. For every channel group of a
+   DFT-spread job it also sends the group inverse G^−1 on the ginv stream.
+   A ginv item leaves when the group's first RE is equalized, so the ginv
+   stream stays in step with the eq stream, and ``aly_mmse`` takes the first
+   RE of a group only when its ginv output has room. The job's marker leaves
+   on both outputs.
+3. ``aly_idft`` transforms each symbol and drains its time samples to
+   ``aly_white``.
+4. ``aly_white`` sends one whitened channel group per symbol and the
+   whitened samples to ``aly_qr``, and the scaled samples with their bias and
+   gain to ``aly_lin`` (``units/aly_white.rst``).
+5. From ``aly_qr`` and ``aly_lin`` on, a DFT-spread job is detected as a
+   CP-OFDM job whose symbol has one channel group for all M samples. The
+   rot and lin streams carry one item per time sample.
+
+The chan and re inputs of ``aly_qr`` and the input of ``aly_lin`` each
+have a merge that takes whole jobs, in job order, from one of its two
+sources. Each merge keeps its own queue of job modes, one bit per job in
+flight (depth ``NUM_CTX``), written when ``aly_rd`` takes a job start and
+read when the merge passes the job's marker. A merge never takes an item of
+a later job from one source while an earlier job is still due from the
+other.
+
+A ginv item carries the header of its group's channel columns, with
+``symbol_first`` on the first group of a symbol and ``symbol_last`` on its
+last. The marker follows the job's last group. Because a ginv item leaves
+with its group's first RE, ``aly_white`` has the complete sum of a symbol
+before ``aly_idft`` can start to drain it, and an abort that cuts the eq
+stream short leaves the symbol incomplete in ``aly_idft`` as well.
+
+Mixed traffic. A CP-OFDM job that follows a DFT-spread job waits at the
+merges until the DFT-spread job's last symbol has left ``aly_white``. At air
+rate that symbol's transform and drain start once its last RE is
+equalized, so the added wait of the first CP-OFDM symbol is at most one
+DFT-spread symbol's transform and drain. From the unit rates this is 8,910
+cycles for 1 × 3,240 subcarriers (7 passes of 810 cycles, then 3,240 samples
+at one per cycle) and 8,400 cycles for 4 layers × 1,200 (20 passes of 300
+cycles, then 1,200 vectors at one per 2 cycles), plus the pipeline latency
+of ``aly_idft`` and ``aly_white``. This wait adds to the CP-OFDM bound of
+target 2, which is stated per mode. The figure is computed, not measured,
+because the path is not yet integrated.
 
 Clock gating
 ------------
@@ -219,6 +302,14 @@ output ``mmse_lin`` (``eq_item_t``). Parameters ``NUM_LAYERS`` and
 
 aly_lin: ``cfg_all_job``, input ``mmse_lin``, output ``lin_disp``
 (``lin_item_t``). Parameter ``NUM_LAYERS``.
+
+aly_idft: ``cfg_all_job``, input ``mmse_idft`` (``eq_item_t``), output
+``idft_white`` (``idft_item_t``). Parameter ``NUM_LAYERS``.
+
+aly_white: ``cfg_all_job``, inputs ``mmse_white`` (``ginv_item_t``) and
+``idft_white``, outputs ``white_qr_chan`` (``chan_item_t``),
+``white_qr_re`` (``re_item_t``) and ``white_lin`` (``eq_item_t``).
+Parameter ``NUM_LAYERS``.
 
 aly_kb_array: ``cfg_all_job``, inputs ``qr_disp`` and ``lin_disp``, output
 ``array_llr`` (``list_item_t``), ``pm_array_engine_enable`` (one bit per

@@ -75,6 +75,10 @@ Stream formats
      - ``llr_t``
      - 8 bits signed
      - [−127, 127]
+   * - group inverse G^−1
+     - ``ginv_item_t``
+     - diagonal 25 bits unsigned, above it 26 bits signed, 24 fraction
+     - one channel group of a DFT-spread job (`Whitening`_)
    * - LLR scale
      - ``scale_t``
      - 8 bits unsigned, 4 fraction
@@ -406,4 +410,161 @@ the measured error per size.
 Whitening
 ~~~~~~~~~
 
-The bit-true arithmetic of ``aly_white`` is in ``units/aly_white.rst``.
+The design works in the noise-normalized units of the CP-OFDM chain. With
+G_k = H̃_k^H H̃_k + I, the equalizer gives W_k H̃_k = I − G_k^−1 on every
+subcarrier, so after the inverse DFT each time sample of the symbol is
+
+  z_t = Φ s_t + w_t,   Φ = I − D,   D = mean over k of G_k^−1,
+
+where s_t holds the unit-power data symbols and w_t has the covariance
+Σ_w = Φ − Φ² = D − D². ``aly_white`` computes D from one matrix per channel
+group, which ``aly_mmse`` delivers, factors Σ_w = R^H R and whitens with
+the lower triangular V^H, where V = R^−1. The whitened channel V^H Φ goes to
+``aly_qr`` as a channel group that serves the whole symbol, and every
+sample is whitened to V^H z_t. Per layer, z_t,l = Φ_ll s_t,l plus noise
+and interference of variance Φ_ll (1 − Φ_ll), which is the form of the
+CP-OFDM estimate with μ_l = Φ_ll. ``aly_lin`` therefore takes the scaled
+samples with bias Φ_ll and gain 1/D_ll and uses its CP-OFDM arithmetic
+unchanged.
+
+Σ_w is formed as D − D² rather than Φ − Φ², because at high SNR Φ is close
+to I and the second form loses the small difference. Σ_w has 24 fraction
+bits, and its diagonal is loaded with one least significant bit (2^−24).
+
+The symbols below are L (the job's layer count), M (the symbol's
+subcarriers), G (``gran_size(gran)``) and N = M/G (the symbol's channel
+groups). All indices run over layers below L, and every output lane at or
+beyond L is zero. A rounding shift rnd_s with s ≤ 0 means the exact
+product v · 2^−s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width, fraction bits
+     - range
+   * - γ (group inverse, diagonal)
+     - 25 unsigned, 24
+     - ``ginv_diag_t``, at most 2^24
+   * - γ (group inverse, above the diagonal)
+     - 26 signed, 24
+     - ``ginv_off_t``, saturated
+   * - A (accumulated γ), diagonal and above
+     - 36 unsigned and 37 signed, 24
+     - exact
+   * - D (mean), diagonal and above
+     - 25 unsigned and 26 signed, 24
+     - diagonal at most 2^24, above saturated
+   * - Φ
+     - 26 signed, 24
+     - exact from D
+   * - S (Σ_w and its trailing matrices)
+     - 26 signed, 24
+     - saturated
+   * - R (above the diagonal)
+     - 26 signed, 24
+     - saturated
+   * - V, N (inverse factor, negated inverse sums)
+     - 30 signed, 16
+     - saturated, diagonal of V exact
+   * - xs (scaled sample)
+     - 20 signed, 16
+     - saturated
+
+Group inverse. For every channel group of a DFT-spread job, ``aly_mmse``
+delivers G^−1 = V V^H of its own factorization (``units/aly_mmse.rst``),
+with its d and V:
+
+* γ_ll = min(d_l, 2^24),
+* γ_ij = sat_26(Σ_(k=j)^(L−1) rnd_24(V_ik · conj(V_jk))), per component,
+  for i < j.
+
+``diag[l]`` holds γ_ll and ``off[off_index(i, j)]`` holds γ_ij, in the
+order (0,1), (0,2), (0,3), (1,2), (1,3), (2,3) of ``r_off``. Lanes at or
+beyond L are zero.
+
+Accumulation and mean. Per symbol and layer pair, A_ij is the exact sum of
+γ_ij over the symbol's N groups. With (Yn, En) = ``aly_recip(N)``,
+
+* D_ll = min(rnd_(17+En)(Yn · A_ll), 2^24),
+* D_ij = sat_26(rnd_(17+En)(Yn · A_ij)), per component, for i < j,
+
+and D_ji = conj(D_ij). Φ_ll = 2^24 − D_ll and Φ_ij = −D_ij for i ≠ j.
+
+Residual covariance. For i ≤ j, with P_ij = Σ_(k=0)^(L−1) D_ik · D_kj
+formed exactly,
+
+* S_ij = sat_26(D_ij − rnd_24(P_ij)), per component, for i < j,
+* S_ii = sat_26(max(D_ii − rnd_24(P_ii.re), 0) + 1), with a zero
+  imaginary part.
+
+The + 1 is the diagonal loading. Together with the pivot clamp below it
+keeps every pivot at least 2^−24, so 1/R_kk is at most 2^12. A whitened
+channel or sample component above 256 saturates in ``sample_t``, as a
+normalized CP-OFDM sample does at 256 noise standard deviations.
+
+Cholesky and inverse factor. Set N_ij = 0 for all i < j, then for k = 0 to
+L − 1 in turn:
+
+1. X = max(S_kk.re, 1), and (Y, E) = ``aly_rsqrt(X)``. E lies in [0, 12],
+   and 1/R_kk ≈ Y · 2^(−4−E).
+2. V_kk = Y · 2^(12−E). Its imaginary part is zero.
+3. For i < k, V_ik = sat_30(rnd_(4+E)(Y · N_ik)), per component.
+4. For j > k, R_kj = sat_26(rnd_(4+E)(Y · S_kj)), per component.
+5. For k < i ≤ j, S_ij = sat_26(S_ij − rnd_24(conj(R_ki) · R_kj)), per
+   component.
+6. For i ≤ k < j, N_ij = sat_30(N_ij − rnd_24(V_ik · R_kj)), per component.
+
+Step 3 uses the N of earlier steps, and step 6 uses the V of steps 2 and 3,
+as in ``aly_mmse``. The clamp in step 1 keeps every pivot at least the
+loading value.
+
+Whitened channel. For every row a and column l,
+
+  Hw_al = sat_18(rnd_31(Σ_(k=0)^(a) conj(V_ka) · Φ_kl)), per component.
+
+Column l of Hw is layer l of a ``chan_item_t``, with antenna a = row a and
+zero for a ≥ L. ``aly_qr`` adds the identity below it as for any channel.
+
+Sample scaling. The inverse DFT leaves the 1/√M of the unitary transform
+and the block exponents to this step. With (Ym, Em) = ``aly_rsqrt(M)``,
+once per job, every time sample t of layer l becomes
+
+  xs_l = sat_20(rnd_(14+Em−E_l)(Ym · z_t,l)), per component,
+
+which is z_t,l · 2^(E_l − 14)/√M with 16 fraction bits. Em lies in [1, 5]
+for the sizes of DFT-spread jobs. The exponents and 1/√M are applied to the
+samples rather than folded into V, because ``aly_lin`` needs the scaled
+samples as well.
+
+Whitened samples. For every row a,
+
+  w_a = sat_18(rnd_23(Σ_(k=0)^(a) conj(V_ka) · xs_k)), per component,
+
+in ``sample_t`` format, as the y of a ``re_item_t``, zero for a ≥ L.
+
+Linear estimate. Each time sample gives ``aly_lin`` an ``eq_item_t`` with,
+for every layer l,
+
+* x̂_l = sat_18(rnd_2(xs_l)), per component,
+* bias_l = 0 when D_ll ≥ 2^24, else rnd_7(2^24 − D_ll),
+* (Yg, Eg) = ``aly_recip(D_ll)``, and gain_l = sat_18(Yg · 2^(15−Eg))
+  when Eg ≤ 15, else sat_18(rnd_(Eg−15)(Yg)), saturating unsigned at
+  2^18 − 1.
+
+These are the bias and gain formulas of ``aly_mmse`` with d_l replaced by
+D_ll, so bias_l is Φ_ll and gain_l is 1/(1 − Φ_ll). ``aly_lin`` slices
+x̂_l/Φ_ll for the seed and computes the LLRs of linear and single-layer jobs
+with its own arithmetic (``units/aly_lin.rst``).
+
+Which outputs a job uses depends on its detector, as in CP-OFDM. A K-best
+job with more than one layer uses Hw and w, and x̂, bias and gain only when
+its seed is enabled. A linear job, or a job with one layer, uses x̂, bias
+and gain only. For one layer the whitening is a scalar that the gain
+already accounts for, so no factorization is needed. ``units/aly_white.rst``
+gives the streams that carry each output.
+
+Double precision. The same equations with every rounding and saturation
+removed, the loading kept at 2^−24 and the pivot clamp kept, define the
+double-precision model. The two ``aly_rsqrt`` and ``aly_recip`` results
+then become exact.

@@ -105,6 +105,11 @@ package aly_pkg;
   localparam int unsigned TWIDDLE_STEP_W = 32;
   localparam int unsigned DFTS_SIZES = 53;
 
+  // DFT-spread whitening, see the numerical specification
+  localparam int unsigned GINV_DIAG_W = 25;
+  localparam int unsigned GINV_OFF_W = 26;
+  localparam int unsigned GINV_FRAC = 24;
+
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [SYMBOL_W-1:0] symbol_t;
   typedef logic [SUBCARRIER_W-1:0] subcarrier_t;
@@ -124,6 +129,8 @@ package aly_pkg;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic signed [IDFT_W-1:0] idft_t;
   typedef logic [IDFT_EXP_W-1:0] idft_exp_t;
+  typedef logic [GINV_DIAG_W-1:0] ginv_diag_t;
+  typedef logic signed [GINV_OFF_W-1:0] ginv_off_t;
 
   typedef struct packed {
     sample_t re;
@@ -144,6 +151,11 @@ package aly_pkg;
     idft_t re;
     idft_t im;
   } idft_cplx_t;
+
+  typedef struct packed {
+    ginv_off_t re;
+    ginv_off_t im;
+  } ginv_cplx_t;
 
   // descriptor encodings
   typedef enum logic [1:0] {
@@ -292,6 +304,15 @@ package aly_pkg;
     idft_cplx_t [LAYERS_MAX-1:0] z;
     idft_exp_t [LAYERS_MAX-1:0] exponent;
   } idft_item_t;
+
+  // aly_mmse to aly_white: inverse of one group's regularized Gram matrix,
+  // entries above the diagonal in the order of off_index
+  typedef struct packed {
+    item_hdr_t hdr;
+    group_t group;
+    ginv_diag_t [LAYERS_MAX-1:0] diag;
+    ginv_cplx_t [OFF_DIAG_MAX-1:0] off;
+  } ginv_item_t;
 
   // aly_lin to the dispatcher: seed (natural order) or linear LLRs
   typedef struct packed {
