@@ -11,6 +11,7 @@ rtl/checkers/aly_qr_checker.sv
 rtl/checkers/aly_ram_checker.sv
 rtl/checkers/aly_rd_checker.sv
 rtl/checkers/aly_stream_fork_checker.sv
+rtl/checkers/aly_white_checker.sv
 rtl/checkers/aly_wr_checker.sv
 rtl/checkers/aly_cfg_bind.sv
 rtl/checkers/aly_common_bind.sv
@@ -21,4 +22,5 @@ rtl/checkers/aly_mmse_bind.sv
 rtl/checkers/aly_pm_bind.sv
 rtl/checkers/aly_qr_bind.sv
 rtl/checkers/aly_rd_bind.sv
+rtl/checkers/aly_white_bind.sv
 rtl/checkers/aly_wr_bind.sv

@@ -4,6 +4,7 @@ rtl/qr/aly_qr_pkg.sv
 rtl/mmse/aly_mmse_pkg.sv
 rtl/kb/aly_kb_pkg.sv
 rtl/wr/aly_wr_pkg.sv
+rtl/white/aly_white_pkg.sv
 rtl/common/aly_clock_gate.sv
 rtl/common/aly_fifo.sv
 rtl/common/aly_ram_1p.sv
@@ -50,6 +51,9 @@ rtl/kb/aly_kb_merge.sv
 rtl/kb/aly_kb_order_fifo.sv
 rtl/kb/aly_kb_prep.sv
 rtl/llr/aly_llr.sv
+rtl/white/aly_white.sv
+rtl/white/aly_white_apply.sv
+rtl/white/aly_white_solve.sv
 rtl/wr/aly_wr.sv
 rtl/wr/aly_wr_demap.sv
 rtl/wr/aly_wr_issue.sv

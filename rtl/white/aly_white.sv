@@ -1,0 +1,382 @@
+// DFT-spread whitening
+
+module aly_white
+  import aly_pkg::*;
+  import aly_white_pkg::*;
+#(
+    parameter int unsigned NUM_LAYERS = LAYERS_MAX
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     gate_open,
+    output logic                     busy,
+    input  job_t       [NUM_CTX-1:0] cfg_all_job,
+    input  logic                     mmse_white_valid,
+    output logic                     mmse_white_ready,
+    input  ginv_item_t               mmse_white_item,
+    input  logic                     idft_white_valid,
+    output logic                     idft_white_ready,
+    input  idft_item_t               idft_white_item,
+    output logic                     white_qr_chan_valid,
+    input  logic                     white_qr_chan_ready,
+    output chan_item_t               white_qr_chan_item,
+    output logic                     white_qr_re_valid,
+    input  logic                     white_qr_re_ready,
+    output re_item_t                 white_qr_re_item,
+    output logic                     white_lin_valid,
+    input  logic                     white_lin_ready,
+    output eq_item_t                 white_lin_item
+);
+
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned STAGES = 7;
+  localparam int unsigned INFLIGHT_W = $clog2(STAGES + 1);
+  localparam int unsigned OUT_DEPTH = 9;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned CHAN_DEPTH = 4;
+  localparam int unsigned CHAN_COUNT_W = $clog2(CHAN_DEPTH + 1);
+  localparam int unsigned SLOT_COUNT_W = 2;
+
+  logic alive_q;
+  logic split_q;
+
+  // group sums of the symbol being accumulated
+  logic acc_active_q;
+  logic acc_full_q;
+  ctx_t acc_ctx_q;
+  symbol_t acc_symbol_q;
+  logic [COUNT_W-1:0] acc_count_q;
+  sum_diag_t [LAYERS_MAX-1:0] acc_diag_q;
+  sum_cplx_t [OFF_DIAG_MAX-1:0] acc_off_q;
+
+  // group-side marker waiting for the sample-side one
+  logic pending_valid_q;
+  ctx_t pending_ctx_q;
+
+  // solved symbols, oldest at the head
+  slot_t [SLOTS-1:0] slot_q;
+  logic [SLOTS-1:0] slot_ready_q;
+  logic [SLOTS-1:0] slot_started_q;
+  logic head_q;
+  logic tail_q;
+  logic fill_q;
+  logic [SLOT_COUNT_W-1:0] slot_count_q;
+
+  layer_count_t group_layers;
+  logic group_data;
+  logic group_marker;
+  logic group_accept;
+  logic marker_take;
+  logic solve_start;
+  logic solve_release;
+  logic solve_busy;
+  ctx_t solve_ctx;
+  logic solve_chan_valid;
+  logic solve_chan_ready;
+  chan_item_t solve_chan_item;
+  logic solve_done;
+  slot_t solve_slot;
+  logic pivot_valid;
+  logic [RSQRT_IN_W-1:0] pivot_value;
+
+  logic sample_data;
+  logic sample_marker;
+  logic head_ready;
+  logic head_drop;
+  logic ctx_held;
+  logic marker_join;
+  logic sample_accept;
+  logic apply_valid;
+  logic credit_ok;
+  logic [INFLIGHT_W-1:0] inflight;
+  logic out_valid;
+  re_item_t out_re_item;
+  eq_item_t out_lin_item;
+  logic release_valid;
+  logic release_index;
+  logic free_head;
+
+  logic chan_push;
+  chan_item_t chan_in_item;
+  logic chan_in_ready;
+  logic [CHAN_COUNT_W-1:0] chan_count;
+  logic re_in_ready;
+  logic lin_in_ready;
+  logic [OUT_COUNT_W-1:0] re_count;
+  logic [OUT_COUNT_W-1:0] lin_count;
+
+  // The gate is open during reset, so the inputs also wait for the first
+  // edge after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // group input
+  assign group_layers = cfg_all_job[mmse_white_item.hdr.ctx].layers;
+  assign group_data = mmse_white_valid && !mmse_white_item.hdr.marker;
+  assign group_marker = mmse_white_valid && mmse_white_item.hdr.marker;
+
+  // A group marker waits until every symbol before it has left the solver,
+  // so its channel marker follows their channel groups.
+  assign marker_take = group_marker && gate_open && alive_q && !pending_valid_q && !acc_full_q
+      && !solve_busy && !solve_start && chan_in_ready;
+  assign mmse_white_ready = gate_open && alive_q
+      && (mmse_white_item.hdr.marker ? marker_take : !acc_full_q);
+  assign group_accept = group_data && mmse_white_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_active_q <= 1'b0;
+      acc_full_q <= 1'b0;
+      acc_count_q <= '0;
+      pending_valid_q <= 1'b0;
+    end else begin
+      if (group_accept) begin
+        acc_active_q <= !mmse_white_item.hdr.symbol_last;
+        acc_full_q   <= mmse_white_item.hdr.symbol_last;
+        acc_count_q  <= mmse_white_item.hdr.symbol_first ? COUNT_W'(1) : acc_count_q + 1'b1;
+      end else if (solve_release) begin
+        acc_full_q <= 1'b0;
+      end else if (marker_take) begin
+        acc_active_q <= 1'b0;
+      end
+      if (marker_take) begin
+        pending_valid_q <= 1'b1;
+      end else if (marker_join) begin
+        pending_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_take) begin
+      pending_ctx_q <= mmse_white_item.hdr.ctx;
+    end
+    if (group_accept && mmse_white_item.hdr.symbol_first) begin
+      acc_ctx_q <= mmse_white_item.hdr.ctx;
+      acc_symbol_q <= mmse_white_item.hdr.symbol;
+    end
+  end
+
+  // add the group into the symbol sums
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (group_accept && l < int'(group_layers)) begin
+        if (mmse_white_item.hdr.symbol_first) begin
+          acc_diag_q[l] <= sum_diag_t'(mmse_white_item.diag[l]);
+        end else begin
+          acc_diag_q[l] <= acc_diag_q[l] + sum_diag_t'(mmse_white_item.diag[l]);
+        end
+      end
+    end
+    for (int e = 0; e < int'(OFF_DIAG_MAX); e++) begin
+      if (group_accept && group_layers > layer_count_t'(1)) begin
+        if (mmse_white_item.hdr.symbol_first) begin
+          acc_off_q[e].re <= sum_off_t'(mmse_white_item.off[e].re);
+          acc_off_q[e].im <= sum_off_t'(mmse_white_item.off[e].im);
+        end else begin
+          acc_off_q[e].re <= acc_off_q[e].re + sum_off_t'(mmse_white_item.off[e].re);
+          acc_off_q[e].im <= acc_off_q[e].im + sum_off_t'(mmse_white_item.off[e].im);
+        end
+      end
+    end
+  end
+
+  // start the solver on a complete symbol when a slot is free
+  assign solve_start = acc_full_q && !solve_busy && (slot_count_q < SLOT_COUNT_W'(SLOTS));
+
+  aly_white_solve u_solve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(solve_start),
+      .start_ctx(acc_ctx_q),
+      .start_symbol(acc_symbol_q),
+      .start_layers(cfg_all_job[acc_ctx_q].layers),
+      .start_whiten     (!cfg_all_job[acc_ctx_q].det_linear
+                         && cfg_all_job[acc_ctx_q].layers > layer_count_t'(1)),
+      .start_lin_payload(cfg_all_job[acc_ctx_q].det_linear
+                         || cfg_all_job[acc_ctx_q].layers == layer_count_t'(1)
+                         || cfg_all_job[acc_ctx_q].seed_en),
+      .start_size(SUBCARRIER_W'(cfg_all_job[acc_ctx_q].num_prb) * SUBCARRIER_W'(12)),
+      .start_groups(acc_count_q),
+      .sum_diag(acc_diag_q),
+      .sum_off(acc_off_q),
+      .sums_release(solve_release),
+      .busy(solve_busy),
+      .busy_ctx(solve_ctx),
+      .pivot_valid(pivot_valid),
+      .pivot_value(pivot_value),
+      .chan_valid(solve_chan_valid),
+      .chan_ready(solve_chan_ready),
+      .chan_item(solve_chan_item),
+      .done(solve_done),
+      .done_slot(solve_slot)
+  );
+
+  // slots
+  assign free_head = release_valid || head_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ready_q <= '0;
+      slot_started_q <= '0;
+      head_q <= 1'b0;
+      tail_q <= 1'b0;
+      fill_q <= 1'b0;
+      slot_count_q <= '0;
+    end else begin
+      if (solve_start) begin
+        fill_q <= tail_q;
+        tail_q <= !tail_q;
+      end
+      if (solve_done) begin
+        slot_ready_q[fill_q]   <= 1'b1;
+        slot_started_q[fill_q] <= 1'b0;
+      end
+      if (sample_accept && sample_data) begin
+        slot_started_q[head_q] <= 1'b1;
+      end
+      if (free_head) begin
+        slot_ready_q[head_q] <= 1'b0;
+        head_q <= !head_q;
+      end
+      if (solve_start && !free_head) begin
+        slot_count_q <= slot_count_q + 1'b1;
+      end else if (free_head && !solve_start) begin
+        slot_count_q <= slot_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (solve_done) begin
+      slot_q[fill_q] <= solve_slot;
+    end
+  end
+
+  // sample input
+  assign sample_data = idft_white_valid && !idft_white_item.hdr.marker;
+  assign sample_marker = idft_white_valid && idft_white_item.hdr.marker;
+  assign head_ready = (slot_count_q != '0) && slot_ready_q[head_q];
+
+  // drop a solved symbol that aly_idft will never drain
+  assign head_drop = sample_marker && head_ready && !slot_started_q[head_q]
+      && (slot_q[head_q].ctx == idft_white_item.hdr.ctx);
+
+  always_comb begin
+    ctx_held = (acc_full_q && acc_ctx_q == idft_white_item.hdr.ctx)
+        || (solve_busy && solve_ctx == idft_white_item.hdr.ctx);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_ready_q[s] && slot_q[s].ctx == idft_white_item.hdr.ctx) begin
+        ctx_held = 1'b1;
+      end
+    end
+  end
+
+  assign credit_ok = (32'(re_count) + 32'(inflight)) < OUT_DEPTH
+      && (32'(lin_count) + 32'(inflight)) < OUT_DEPTH;
+
+  // both markers of a job leave together once nothing of the job is held
+  assign marker_join = sample_marker && gate_open && alive_q && credit_ok && !split_q && pending_valid_q
+      && pending_ctx_q == idft_white_item.hdr.ctx && !ctx_held;
+
+  assign idft_white_ready = gate_open && alive_q && credit_ok && !split_q
+      && (idft_white_item.hdr.marker ? marker_join : head_ready);
+  assign sample_accept = idft_white_valid && idft_white_ready;
+  assign apply_valid = sample_accept;
+
+  // A whitened sample holds the apply multipliers for two cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_q <= 1'b0;
+    end else begin
+      split_q <= sample_accept && sample_data && slot_q[head_q].whiten;
+    end
+  end
+
+  aly_white_apply #(
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_apply (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (apply_valid),
+      .in_item           (idft_white_item),
+      .in_whiten         (slot_q[head_q].whiten),
+      .in_lin_payload    (slot_q[head_q].lin_payload),
+      .in_layers         (slot_q[head_q].layers),
+      .in_slot           (head_q),
+      .slot              (slot_q),
+      .inflight          (inflight),
+      .out_valid         (out_valid),
+      .out_re_item       (out_re_item),
+      .out_lin_item      (out_lin_item),
+      .slot_release      (release_valid),
+      .slot_release_index(release_index)
+  );
+
+  // channel groups from the solver and channel markers
+  assign chan_push = solve_chan_valid || marker_take;
+  assign solve_chan_ready = chan_in_ready;
+
+  always_comb begin
+    chan_in_item = solve_chan_item;
+    if (marker_take) begin
+      chan_in_item = '0;
+      chan_in_item.hdr = mmse_white_item.hdr;
+    end
+  end
+
+  aly_fifo #(
+      .WIDTH($bits(chan_item_t)),
+      .DEPTH(CHAN_DEPTH)
+  ) u_chan_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chan_push),
+      .in_ready (chan_in_ready),
+      .in_data  (chan_in_item),
+      .out_valid(white_qr_chan_valid),
+      .out_ready(white_qr_chan_ready),
+      .out_data (white_qr_chan_item),
+      .count    (chan_count)
+  );
+
+  aly_fifo #(
+      .WIDTH($bits(re_item_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_re_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid),
+      .in_ready (re_in_ready),
+      .in_data  (out_re_item),
+      .out_valid(white_qr_re_valid),
+      .out_ready(white_qr_re_ready),
+      .out_data (white_qr_re_item),
+      .count    (re_count)
+  );
+
+  aly_fifo #(
+      .WIDTH($bits(eq_item_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_lin_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid),
+      .in_ready (lin_in_ready),
+      .in_data  (out_lin_item),
+      .out_valid(white_lin_valid),
+      .out_ready(white_lin_ready),
+      .out_data (white_lin_item),
+      .count    (lin_count)
+  );
+
+  assign busy = acc_active_q || acc_full_q || pending_valid_q || solve_busy
+      || (slot_count_q != '0) || (inflight != '0) || (chan_count != '0) || (re_count != '0)
+      || (lin_count != '0);
+
+endmodule

@@ -1,0 +1,65 @@
+// aly_white internal formats
+
+package aly_white_pkg;
+
+  import aly_pkg::*;
+
+  // group sums, mean and covariance, 24 fraction bits
+  localparam int unsigned SUM_DIAG_W = 36;
+  localparam int unsigned SUM_OFF_W = 37;
+  localparam int unsigned COV_W = 26;
+  localparam int unsigned COV_FRAC = 24;
+  localparam logic [GINV_DIAG_W-1:0] UNIT_DIAG = GINV_DIAG_W'(1 << COV_FRAC);
+
+  // inverse factor and negated inverse sums, 16 fraction bits
+  localparam int unsigned FACTOR_W = 30;
+  localparam int unsigned FACTOR_FRAC = 16;
+
+  // scaled time sample, 16 fraction bits
+  localparam int unsigned SCALED_W = 20;
+  localparam int unsigned SCALED_FRAC = 16;
+
+  localparam int unsigned COUNT_W = GROUP_W + 1;
+
+  typedef logic [SUM_DIAG_W-1:0] sum_diag_t;
+  typedef logic signed [SUM_OFF_W-1:0] sum_off_t;
+  typedef logic signed [COV_W-1:0] cov_t;
+  typedef logic signed [FACTOR_W-1:0] factor_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  typedef struct packed {
+    sum_off_t re;
+    sum_off_t im;
+  } sum_cplx_t;
+
+  typedef struct packed {
+    cov_t re;
+    cov_t im;
+  } cov_cplx_t;
+
+  typedef struct packed {
+    factor_t re;
+    factor_t im;
+  } factor_cplx_t;
+
+  typedef struct packed {
+    scaled_t re;
+    scaled_t im;
+  } scaled_cplx_t;
+
+  // one solved symbol, read by the apply stage
+  typedef struct packed {
+    ctx_t ctx;
+    symbol_t symbol;
+    logic whiten;
+    logic lin_payload;
+    layer_count_t layers;
+    factor_t [LAYERS_MAX-1:0] v_diag;
+    factor_cplx_t [OFF_DIAG_MAX-1:0] v_off;
+    bias_t [LAYERS_MAX-1:0] bias;
+    gain_t [LAYERS_MAX-1:0] gain;
+    logic [RSQRT_MANT_W-1:0] root_mant;
+    logic signed [ARITH_EXP_W-1:0] root_exp;
+  } slot_t;
+
+endpackage

@@ -1,0 +1,872 @@
+// Whitening solver
+
+module aly_white_solve
+  import aly_pkg::*;
+  import aly_white_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            start,
+    input  ctx_t                            start_ctx,
+    input  symbol_t                         start_symbol,
+    input  layer_count_t                    start_layers,
+    input  logic                            start_whiten,
+    input  logic                            start_lin_payload,
+    input  logic         [SUBCARRIER_W-1:0] start_size,
+    input  logic         [     COUNT_W-1:0] start_groups,
+    input  sum_diag_t    [  LAYERS_MAX-1:0] sum_diag,
+    input  sum_cplx_t    [OFF_DIAG_MAX-1:0] sum_off,
+    output logic                            sums_release,
+    output logic                            busy,
+    output ctx_t                            busy_ctx,
+    output logic                            pivot_valid,
+    output logic         [  RSQRT_IN_W-1:0] pivot_value,
+    output logic                            chan_valid,
+    input  logic                            chan_ready,
+    output chan_item_t                      chan_item,
+    output logic                            done,
+    output slot_t                           done_slot
+);
+
+  localparam int unsigned OP_A_W = 38;
+  localparam int unsigned OP_B_W = 31;
+  localparam int unsigned A_LOW_W = 19;
+  localparam int unsigned B_LOW_W = 16;
+  localparam int unsigned PART_W = OP_A_W + OP_B_W;
+  localparam int unsigned ACC_W = PART_W + 3;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned INDEX_W = 3;
+  localparam int unsigned DRAIN = 2;
+  localparam int unsigned COV_SHIFT = 24;
+  localparam int unsigned MEAN_SHIFT = 17;
+  localparam int unsigned PIVOT_SHIFT = 4;
+  localparam int unsigned CHAN_SHIFT = 31;
+  localparam int unsigned FACTOR_EXP = 12;
+  localparam int unsigned GAIN_EXP = 15;
+  localparam int unsigned BIAS_SHIFT = 7;
+
+  typedef logic signed [OP_A_W-1:0] op_a_t;
+  typedef logic signed [OP_B_W-1:0] op_b_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_ARITH,
+    ST_ISSUE,
+    ST_DRAIN,
+    ST_ROUND,
+    ST_WRITE,
+    ST_GAIN,
+    ST_PIVOT,
+    ST_PIVOT_WAIT,
+    ST_DIAG,
+    ST_PUSH,
+    ST_DONE
+  } state_e;
+
+  typedef enum logic [2:0] {
+    PH_MEAN,
+    PH_COV,
+    PH_VOFF,
+    PH_ROW,
+    PH_SCHUR,
+    PH_NUPD,
+    PH_CHAN
+  } phase_e;
+
+  typedef struct packed {
+    logic signed [OP_A_W-1:0] re;
+    logic signed [OP_A_W-1:0] im;
+  } wide_cplx_t;
+
+  // component cursor: entry (i, j), real or imaginary part
+  typedef struct packed {
+    logic   valid;
+    index_t i;
+    index_t j;
+    logic   comp;
+  } cursor_t;
+
+  // one real product of a component
+  typedef struct packed {
+    op_a_t a;
+    op_b_t b;
+    logic  negate;
+  } term_t;
+
+  state_e state_q;
+  phase_e phase_q;
+  cursor_t cursor_q;
+  cursor_t cursor_next;
+  cursor_t cursor_first;
+  phase_e phase_after;
+  logic phase_after_valid;
+  index_t step_q;
+  index_t term_q;
+  logic part_q;
+  index_t term_last;
+  logic term_parts;
+  logic [1:0] drain_q;
+  index_t gain_issue_q;
+  index_t gain_collect_q;
+
+  ctx_t ctx_q;
+  symbol_t symbol_q;
+  layer_count_t layers_q;
+  index_t last_layer;
+  logic whiten_q;
+  logic lin_payload_q;
+
+  logic [RECIP_MANT_W-1:0] count_mant_q;
+  logic [SHIFT_W-1:0] count_exp_q;
+  logic count_ready_q;
+  logic [RSQRT_MANT_W-1:0] root_mant_q;
+  logic [ARITH_EXP_W-1:0] root_exp_q;
+  logic root_ready_q;
+  logic [RSQRT_MANT_W-1:0] pivot_mant_q;
+  logic [ARITH_EXP_W-1:0] pivot_exp_q;
+
+  ginv_diag_t [LAYERS_MAX-1:0] d_diag_q;
+  cov_cplx_t [OFF_DIAG_MAX-1:0] d_off_q;
+  cov_t [LAYERS_MAX-1:0] s_diag_q;
+  cov_cplx_t [OFF_DIAG_MAX-1:0] s_off_q;
+  factor_t [LAYERS_MAX-1:0] v_diag_q;
+  factor_cplx_t [OFF_DIAG_MAX-1:0] v_off_q;
+  sample_cplx_t [LAYERS_MAX-1:0] column_q;
+  bias_t [LAYERS_MAX-1:0] bias_q;
+  gain_t [LAYERS_MAX-1:0] gain_q;
+
+  term_t term;
+  term_t term_s1_q;
+  logic issue_s1_q;
+  logic first_s1_q;
+  logic signed [PART_W-1:0] part_ll_s2_q;
+  logic signed [PART_W-1:0] part_lh_s2_q;
+  logic signed [PART_W-1:0] part_hl_s2_q;
+  logic signed [PART_W-1:0] part_hh_s2_q;
+  logic negate_s2_q;
+  logic issue_s2_q;
+  logic first_s2_q;
+  acc_t acc_q;
+  acc_t rounded_q;
+  logic [SHIFT_W-1:0] round_shift;
+
+  logic root_in_valid;
+  logic [RSQRT_IN_W-1:0] root_in_value;
+  logic root_out_valid;
+  logic [RSQRT_MANT_W-1:0] root_out_mant;
+  logic signed [ARITH_EXP_W-1:0] root_out_exp;
+  logic recip_in_valid;
+  logic [RECIP_IN_W-1:0] recip_in_value;
+  logic recip_out_valid;
+  logic [RECIP_MANT_W-1:0] recip_out_mant;
+  logic signed [ARITH_EXP_W-1:0] recip_out_exp;
+  logic pivot_issue;
+
+  // small helpers
+  function automatic int unsigned off(index_t row, index_t col);
+    return off_index(int'(row), int'(col));
+  endfunction
+
+  function automatic op_a_t sat_signed(acc_t value, int unsigned width);
+    acc_t limit;
+    limit = (acc_t'(1) <<< (width - 1)) - 1;
+    if (value > limit) begin
+      return op_a_t'(limit);
+    end
+    if (value < -limit) begin
+      return op_a_t'(-limit);
+    end
+    return op_a_t'(value);
+  endfunction
+
+  // entries of D, S, V and Phi as wide complex values
+  function automatic wide_cplx_t d_entry(index_t row, index_t col);
+    wide_cplx_t entry;
+    entry = '0;
+    if (row == col) begin
+      entry.re = op_a_t'({1'b0, d_diag_q[row]});
+    end else if (row < col) begin
+      entry.re = op_a_t'(d_off_q[off(row, col)].re);
+      entry.im = op_a_t'(d_off_q[off(row, col)].im);
+    end else begin
+      entry.re = op_a_t'(d_off_q[off(col, row)].re);
+      entry.im = -op_a_t'(d_off_q[off(col, row)].im);
+    end
+    return entry;
+  endfunction
+
+  function automatic wide_cplx_t phi_entry(index_t row, index_t col);
+    wide_cplx_t entry;
+    entry = d_entry(row, col);
+    if (row == col) begin
+      entry.re = op_a_t'(UNIT_DIAG) - entry.re;
+    end else begin
+      entry.re = -entry.re;
+      entry.im = -entry.im;
+    end
+    return entry;
+  endfunction
+
+  function automatic wide_cplx_t r_entry(index_t row, index_t col);
+    wide_cplx_t entry;
+    entry.re = op_a_t'(s_off_q[off(row, col)].re);
+    entry.im = op_a_t'(s_off_q[off(row, col)].im);
+    return entry;
+  endfunction
+
+  function automatic wide_cplx_t v_entry(index_t row, index_t col);
+    wide_cplx_t entry;
+    entry = '0;
+    if (row == col) begin
+      entry.re = op_a_t'(v_diag_q[row]);
+    end else begin
+      entry.re = op_a_t'(v_off_q[off(row, col)].re);
+      entry.im = op_a_t'(v_off_q[off(row, col)].im);
+    end
+    return entry;
+  endfunction
+
+  // one real product of x y or conj(x) y
+  function automatic term_t complex_term(wide_cplx_t x, wide_cplx_t y, logic conjugate, logic comp,
+                                         logic part);
+    term_t result;
+    if (!comp) begin
+      result.a = part ? x.im : x.re;
+      result.b = op_b_t'(part ? y.im : y.re);
+      result.negate = part && !conjugate;
+    end else begin
+      result.a = part ? x.im : x.re;
+      result.b = op_b_t'(part ? y.re : y.im);
+      result.negate = part && conjugate;
+    end
+    return result;
+  endfunction
+
+  // index ranges of the components of a phase
+  function automatic index_t first_row(phase_e phase, index_t step);
+    case (phase)
+      PH_ROW:   return step;
+      PH_SCHUR: return step + 1'b1;
+      default:  return '0;
+    endcase
+  endfunction
+
+  function automatic index_t last_row(phase_e phase, index_t step, index_t top);
+    case (phase)
+      PH_VOFF: return step - 1'b1;
+      PH_ROW:  return step;
+      PH_NUPD: return step;
+      default: return top;
+    endcase
+  endfunction
+
+  function automatic index_t first_col(phase_e phase, index_t step, index_t row);
+    case (phase)
+      PH_MEAN, PH_COV, PH_SCHUR: return row;
+      PH_VOFF: return step;
+      PH_ROW, PH_NUPD: return step + 1'b1;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic index_t last_col(phase_e phase, index_t step, index_t row, index_t top,
+                                      logic whiten);
+    case (phase)
+      PH_MEAN: return whiten ? top : row;
+      PH_VOFF: return step;
+      default: return top;
+    endcase
+  endfunction
+
+  function automatic logic real_only(phase_e phase, index_t row, index_t col);
+    return (phase == PH_MEAN || phase == PH_COV || phase == PH_SCHUR) && (row == col);
+  endfunction
+
+  function automatic logic phase_empty(phase_e phase, index_t step, index_t top);
+    case (phase)
+      PH_VOFF: return step == '0;
+      PH_ROW, PH_SCHUR, PH_NUPD: return step == top;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  assign last_layer = index_t'(layers_q) - 1'b1;
+
+  // first component of the phase that follows the current one
+  always_comb begin
+    phase_after = phase_q;
+    phase_after_valid = 1'b0;
+    case (phase_q)
+      PH_VOFF: begin
+        if (!phase_empty(PH_ROW, step_q, last_layer)) begin
+          phase_after = PH_ROW;
+          phase_after_valid = 1'b1;
+        end
+      end
+      PH_ROW: begin
+        phase_after = PH_SCHUR;
+        phase_after_valid = 1'b1;
+      end
+      PH_SCHUR: begin
+        phase_after = PH_NUPD;
+        phase_after_valid = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
+    cursor_first.valid = 1'b1;
+    cursor_first.i = first_row(phase_after, step_q);
+    cursor_first.j = first_col(phase_after, step_q, cursor_first.i);
+    cursor_first.comp = 1'b0;
+  end
+
+  // next component of the current phase
+  always_comb begin
+    cursor_next = cursor_q;
+    if (!cursor_q.comp && !real_only(phase_q, cursor_q.i, cursor_q.j)) begin
+      cursor_next.comp = 1'b1;
+    end else if (cursor_q.j < last_col(phase_q, step_q, cursor_q.i, last_layer, whiten_q)) begin
+      cursor_next.j = cursor_q.j + 1'b1;
+      cursor_next.comp = 1'b0;
+    end else if (cursor_q.i < last_row(phase_q, step_q, last_layer)) begin
+      cursor_next.i = cursor_q.i + 1'b1;
+      cursor_next.j = first_col(phase_q, step_q, cursor_q.i + 1'b1);
+      cursor_next.comp = 1'b0;
+    end else begin
+      cursor_next.valid = 1'b0;
+    end
+  end
+
+  // products of the current component
+  always_comb begin
+    case (phase_q)
+      PH_COV: begin
+        term_last  = last_layer;
+        term_parts = 1'b1;
+      end
+      PH_SCHUR, PH_NUPD: begin
+        term_last  = step_q;
+        term_parts = 1'b1;
+      end
+      PH_CHAN: begin
+        term_last  = cursor_q.j;
+        term_parts = 1'b1;
+      end
+      default: begin
+        term_last  = '0;
+        term_parts = 1'b0;
+      end
+    endcase
+  end
+
+  // operands of the current product
+  always_comb begin
+    logic signed [OP_B_W-1:0] count_scale;
+    logic signed [OP_B_W-1:0] pivot_scale;
+    count_scale = op_b_t'({1'b0, count_mant_q});
+    pivot_scale = op_b_t'({1'b0, pivot_mant_q});
+    term = '0;
+    case (phase_q)
+      PH_MEAN: begin
+        term.b = count_scale;
+        if (cursor_q.i == cursor_q.j) begin
+          term.a = op_a_t'({1'b0, sum_diag[cursor_q.i]});
+        end else begin
+          term.a = cursor_q.comp ? op_a_t'(sum_off[off(cursor_q.i, cursor_q.j)].im) :
+              op_a_t'(sum_off[off(cursor_q.i, cursor_q.j)].re);
+        end
+      end
+      PH_COV: begin
+        if (cursor_q.i == cursor_q.j) begin
+          term = complex_term(d_entry(cursor_q.i, term_q), d_entry(cursor_q.i, term_q), 1'b1,
+                              cursor_q.comp, part_q);
+        end else begin
+          term = complex_term(d_entry(cursor_q.i, term_q), d_entry(term_q, cursor_q.j), 1'b0,
+                              cursor_q.comp, part_q);
+        end
+      end
+      PH_VOFF: begin
+        term.b = pivot_scale;
+        term.a = cursor_q.comp ? v_entry(cursor_q.i, step_q).im : v_entry(cursor_q.i, step_q).re;
+      end
+      PH_ROW: begin
+        term.b = pivot_scale;
+        term.a = cursor_q.comp ? op_a_t'(s_off_q[off(step_q, cursor_q.j)].im) :
+            op_a_t'(s_off_q[off(step_q, cursor_q.j)].re);
+      end
+      PH_SCHUR: begin
+        term = complex_term(r_entry(step_q, cursor_q.i), r_entry(step_q, cursor_q.j), 1'b1,
+                            cursor_q.comp, part_q);
+      end
+      PH_NUPD: begin
+        term = complex_term(v_entry(cursor_q.i, step_q), r_entry(step_q, cursor_q.j), 1'b0,
+                            cursor_q.comp, part_q);
+      end
+      default: begin
+        term = complex_term(v_entry(term_q, cursor_q.j), phi_entry(term_q, cursor_q.i), 1'b1,
+                            cursor_q.comp, part_q);
+      end
+    endcase
+  end
+
+  // control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      phase_q <= PH_MEAN;
+      cursor_q <= '0;
+      step_q <= '0;
+      term_q <= '0;
+      part_q <= 1'b0;
+      drain_q <= '0;
+      gain_issue_q <= '0;
+      gain_collect_q <= '0;
+      count_ready_q <= 1'b0;
+      root_ready_q <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (start) begin
+            state_q <= ST_ARITH;
+            count_ready_q <= 1'b0;
+            root_ready_q <= 1'b0;
+          end
+        end
+        ST_ARITH: begin
+          if (recip_out_valid) begin
+            count_ready_q <= 1'b1;
+          end
+          if (root_out_valid) begin
+            root_ready_q <= 1'b1;
+          end
+          if (count_ready_q && root_ready_q) begin
+            state_q  <= ST_ISSUE;
+            phase_q  <= PH_MEAN;
+            cursor_q <= '{valid: 1'b1, i: '0, j: '0, comp: 1'b0};
+            term_q   <= '0;
+            part_q   <= 1'b0;
+          end
+        end
+        ST_ISSUE: begin
+          if (part_q != term_parts) begin
+            part_q <= 1'b1;
+          end else if (term_q != term_last) begin
+            part_q <= 1'b0;
+            term_q <= term_q + 1'b1;
+          end else begin
+            state_q <= ST_DRAIN;
+            drain_q <= 2'(DRAIN - 1);
+          end
+        end
+        ST_DRAIN: begin
+          if (drain_q == '0) begin
+            state_q <= ST_ROUND;
+          end else begin
+            drain_q <= drain_q - 1'b1;
+          end
+        end
+        ST_ROUND: begin
+          state_q <= ST_WRITE;
+        end
+        ST_WRITE: begin
+          term_q <= (phase_q == PH_SCHUR || phase_q == PH_NUPD) ? step_q : '0;
+          part_q <= 1'b0;
+          if (phase_q == PH_CHAN && cursor_q.i != cursor_next.i) begin
+            state_q <= ST_PUSH;
+          end else if (phase_q == PH_CHAN && !cursor_next.valid) begin
+            state_q <= ST_PUSH;
+          end else if (cursor_next.valid) begin
+            cursor_q <= cursor_next;
+            state_q  <= ST_ISSUE;
+            if (phase_q == PH_SCHUR || phase_q == PH_NUPD) begin
+              term_q <= step_q;
+            end
+          end else begin
+            case (phase_q)
+              PH_MEAN: begin
+                state_q <= ST_GAIN;
+                gain_issue_q <= '0;
+                gain_collect_q <= '0;
+              end
+              PH_COV: begin
+                step_q  <= '0;
+                state_q <= ST_PIVOT;
+              end
+              PH_NUPD: begin
+                step_q  <= step_q + 1'b1;
+                state_q <= ST_PIVOT;
+              end
+              default: begin
+                if (phase_after_valid) begin
+                  phase_q  <= phase_after;
+                  cursor_q <= cursor_first;
+                  term_q   <= (phase_after == PH_SCHUR || phase_after == PH_NUPD) ? step_q : '0;
+                  state_q  <= ST_ISSUE;
+                end else begin
+                  phase_q  <= PH_CHAN;
+                  cursor_q <= '{valid: 1'b1, i: '0, j: '0, comp: 1'b0};
+                  term_q   <= '0;
+                  state_q  <= ST_ISSUE;
+                end
+              end
+            endcase
+          end
+        end
+        ST_GAIN: begin
+          if (gain_issue_q <= last_layer) begin
+            gain_issue_q <= gain_issue_q + 1'b1;
+          end
+          if (recip_out_valid) begin
+            gain_collect_q <= gain_collect_q + 1'b1;
+            if (gain_collect_q == last_layer) begin
+              if (whiten_q) begin
+                phase_q  <= PH_COV;
+                cursor_q <= '{valid: 1'b1, i: '0, j: '0, comp: 1'b0};
+                term_q   <= '0;
+                part_q   <= 1'b0;
+                state_q  <= ST_ISSUE;
+              end else begin
+                state_q <= ST_DONE;
+              end
+            end
+          end
+        end
+        ST_PIVOT: begin
+          state_q <= ST_PIVOT_WAIT;
+        end
+        ST_PIVOT_WAIT: begin
+          if (root_out_valid) begin
+            state_q <= ST_DIAG;
+          end
+        end
+        ST_DIAG: begin
+          if (!phase_empty(PH_VOFF, step_q, last_layer)) begin
+            phase_q  <= PH_VOFF;
+            cursor_q <= '{valid: 1'b1, i: '0, j: step_q, comp: 1'b0};
+            term_q   <= '0;
+            part_q   <= 1'b0;
+            state_q  <= ST_ISSUE;
+          end else if (!phase_empty(PH_ROW, step_q, last_layer)) begin
+            phase_q  <= PH_ROW;
+            cursor_q <= '{valid: 1'b1, i: step_q, j: step_q + 1'b1, comp: 1'b0};
+            term_q   <= '0;
+            part_q   <= 1'b0;
+            state_q  <= ST_ISSUE;
+          end else begin
+            phase_q  <= PH_CHAN;
+            cursor_q <= '{valid: 1'b1, i: '0, j: '0, comp: 1'b0};
+            term_q   <= '0;
+            part_q   <= 1'b0;
+            state_q  <= ST_ISSUE;
+          end
+        end
+        ST_PUSH: begin
+          if (chan_ready) begin
+            if (cursor_next.valid) begin
+              cursor_q <= cursor_next;
+              state_q  <= ST_ISSUE;
+            end else begin
+              state_q <= ST_DONE;
+            end
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // job of the symbol
+  always_ff @(posedge clk) begin
+    if (state_q == ST_IDLE && start) begin
+      ctx_q <= start_ctx;
+      symbol_q <= start_symbol;
+      layers_q <= start_layers;
+      whiten_q <= start_whiten;
+      lin_payload_q <= start_lin_payload;
+    end
+  end
+
+  // shared reciprocal square root: 1/sqrt(M) at the start, then the pivots
+  assign pivot_issue   = state_q == ST_PIVOT;
+  assign pivot_value   = RSQRT_IN_W'((s_diag_q[step_q] > cov_t'(1)) ? s_diag_q[step_q] : cov_t'(1));
+  assign pivot_valid   = pivot_issue;
+  assign root_in_valid = (state_q == ST_IDLE && start) || pivot_issue;
+  assign root_in_value = pivot_issue ? pivot_value : RSQRT_IN_W'(start_size);
+
+  aly_rsqrt u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (root_in_valid),
+      .in_value (root_in_value),
+      .out_valid(root_out_valid),
+      .out_mant (root_out_mant),
+      .out_exp  (root_out_exp)
+  );
+
+  // shared reciprocal: 1/N at the start, then 1/D_ll for the gains
+  assign recip_in_valid = (state_q == ST_IDLE && start)
+      || (state_q == ST_GAIN && gain_issue_q <= last_layer);
+  assign recip_in_value = (state_q == ST_GAIN) ? RECIP_IN_W'(d_diag_q[gain_issue_q])
+      : RECIP_IN_W'(start_groups);
+
+  aly_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_in_valid),
+      .in_value (recip_in_value),
+      .out_valid(recip_out_valid),
+      .out_mant (recip_out_mant),
+      .out_exp  (recip_out_exp)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_ARITH && recip_out_valid) begin
+      count_mant_q <= recip_out_mant;
+      count_exp_q  <= SHIFT_W'(recip_out_exp);
+    end
+    if (state_q == ST_ARITH && root_out_valid) begin
+      root_mant_q <= root_out_mant;
+      root_exp_q  <= root_out_exp;
+    end
+    if (state_q == ST_PIVOT_WAIT && root_out_valid) begin
+      pivot_mant_q <= root_out_mant;
+      pivot_exp_q  <= root_out_exp;
+    end
+  end
+
+  // bias and gain of every layer
+  always_ff @(posedge clk) begin
+    if (state_q == ST_GAIN && recip_out_valid) begin
+      logic [RECIP_MANT_W+GAIN_EXP-1:0] gain_wide;
+      ginv_diag_t diag;
+      diag = d_diag_q[gain_collect_q];
+      if (recip_out_exp <= ARITH_EXP_W'(GAIN_EXP)) begin
+        gain_wide = (RECIP_MANT_W + GAIN_EXP)'(recip_out_mant)
+            << (ARITH_EXP_W'(GAIN_EXP) - recip_out_exp);
+      end else begin
+        gain_wide = ((RECIP_MANT_W + GAIN_EXP)'(recip_out_mant)
+            + ((RECIP_MANT_W + GAIN_EXP)'(1) << (recip_out_exp - ARITH_EXP_W'(GAIN_EXP + 1))))
+            >> (recip_out_exp - ARITH_EXP_W'(GAIN_EXP));
+      end
+      gain_q[gain_collect_q] <= (gain_wide > (RECIP_MANT_W + GAIN_EXP)'({GAIN_W{1'b1}}))
+          ? {GAIN_W{1'b1}} : GAIN_W'(gain_wide);
+      if (diag >= UNIT_DIAG) begin
+        bias_q[gain_collect_q] <= '0;
+      end else begin
+        bias_q[gain_collect_q] <= BIAS_W'((32'(UNIT_DIAG) - 32'(diag) + 32'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
+      end
+    end
+  end
+
+  // product pipeline: operands, four partial products, accumulate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_s1_q <= 1'b0;
+      issue_s2_q <= 1'b0;
+    end else begin
+      issue_s1_q <= state_q == ST_ISSUE;
+      issue_s2_q <= issue_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_ISSUE) begin
+      term_s1_q <= term;
+      first_s1_q <= (term_q == ((phase_q == PH_SCHUR || phase_q == PH_NUPD) ? step_q : '0))
+          && !part_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_s1_q) begin
+      logic signed [A_LOW_W:0] a_low;
+      logic signed [OP_A_W-A_LOW_W-1:0] a_high;
+      logic signed [B_LOW_W:0] b_low;
+      logic signed [OP_B_W-B_LOW_W-1:0] b_high;
+      a_low  = {1'b0, term_s1_q.a[A_LOW_W-1:0]};
+      a_high = term_s1_q.a[OP_A_W-1:A_LOW_W];
+      b_low  = {1'b0, term_s1_q.b[B_LOW_W-1:0]};
+      b_high = term_s1_q.b[OP_B_W-1:B_LOW_W];
+      part_ll_s2_q <= PART_W'(a_low) * PART_W'(b_low);
+      part_lh_s2_q <= PART_W'(a_low) * PART_W'(b_high);
+      part_hl_s2_q <= PART_W'(a_high) * PART_W'(b_low);
+      part_hh_s2_q <= PART_W'(a_high) * PART_W'(b_high);
+      negate_s2_q  <= term_s1_q.negate;
+      first_s2_q   <= first_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_s2_q) begin
+      acc_t product;
+      product = acc_t'(part_ll_s2_q) + (acc_t'(part_lh_s2_q) <<< B_LOW_W)
+          + (acc_t'(part_hl_s2_q) <<< A_LOW_W) + (acc_t'(part_hh_s2_q) <<< (A_LOW_W + B_LOW_W));
+      if (first_s2_q) begin
+        acc_q <= negate_s2_q ? -product : product;
+      end else begin
+        acc_q <= negate_s2_q ? acc_q - product : acc_q + product;
+      end
+    end
+  end
+
+  // rounding shift of the phase
+  always_comb begin
+    case (phase_q)
+      PH_MEAN: round_shift = SHIFT_W'(MEAN_SHIFT) + count_exp_q;
+      PH_VOFF, PH_ROW: round_shift = SHIFT_W'(PIVOT_SHIFT) + SHIFT_W'(pivot_exp_q);
+      PH_CHAN: round_shift = SHIFT_W'(CHAN_SHIFT);
+      default: round_shift = SHIFT_W'(COV_SHIFT);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_ROUND) begin
+      rounded_q <= (acc_q + (acc_t'(1) <<< (round_shift - 1'b1))) >>> round_shift;
+    end
+  end
+
+  // write the component back
+  always_ff @(posedge clk) begin
+    if (state_q == ST_ARITH && count_ready_q && root_ready_q) begin
+      d_diag_q <= '0;
+      d_off_q  <= '0;
+      s_off_q  <= '0;
+      v_diag_q <= '0;
+      v_off_q  <= '0;
+    end
+    if (state_q == ST_DIAG) begin
+      v_diag_q[step_q] <= factor_t'(
+          FACTOR_W'(pivot_mant_q) << (ARITH_EXP_W'(FACTOR_EXP) - pivot_exp_q));
+    end
+    if (state_q == ST_WRITE) begin
+      int unsigned index;
+      acc_t value;
+      index = off(cursor_q.i, cursor_q.j);
+      case (phase_q)
+        PH_MEAN: begin
+          if (cursor_q.i == cursor_q.j) begin
+            d_diag_q[cursor_q.i] <= (rounded_q > acc_t'(UNIT_DIAG)) ? UNIT_DIAG
+                : GINV_DIAG_W'(rounded_q);
+          end else if (cursor_q.comp) begin
+            d_off_q[index].im <= cov_t'(sat_signed(rounded_q, COV_W));
+          end else begin
+            d_off_q[index].re <= cov_t'(sat_signed(rounded_q, COV_W));
+          end
+        end
+        PH_COV: begin
+          if (cursor_q.i == cursor_q.j) begin
+            value = acc_t'({1'b0, d_diag_q[cursor_q.i]}) - rounded_q;
+            value = ((value > 0) ? value : acc_t'(0)) + acc_t'(1);
+            s_diag_q[cursor_q.i] <= cov_t'(sat_signed(value, COV_W));
+          end else if (cursor_q.comp) begin
+            s_off_q[index].im <= cov_t'(sat_signed(acc_t'(d_off_q[index].im) - rounded_q, COV_W));
+          end else begin
+            s_off_q[index].re <= cov_t'(sat_signed(acc_t'(d_off_q[index].re) - rounded_q, COV_W));
+          end
+        end
+        PH_VOFF: begin
+          index = off(cursor_q.i, step_q);
+          if (cursor_q.comp) begin
+            v_off_q[index].im <= factor_t'(sat_signed(rounded_q, FACTOR_W));
+          end else begin
+            v_off_q[index].re <= factor_t'(sat_signed(rounded_q, FACTOR_W));
+          end
+        end
+        PH_ROW: begin
+          index = off(step_q, cursor_q.j);
+          if (cursor_q.comp) begin
+            s_off_q[index].im <= cov_t'(sat_signed(rounded_q, COV_W));
+          end else begin
+            s_off_q[index].re <= cov_t'(sat_signed(rounded_q, COV_W));
+          end
+        end
+        PH_SCHUR: begin
+          if (cursor_q.i == cursor_q.j) begin
+            s_diag_q[cursor_q.i] <=
+                cov_t'(sat_signed(acc_t'(s_diag_q[cursor_q.i]) - rounded_q, COV_W));
+          end else if (cursor_q.comp) begin
+            s_off_q[index].im <= cov_t'(sat_signed(acc_t'(s_off_q[index].im) - rounded_q, COV_W));
+          end else begin
+            s_off_q[index].re <= cov_t'(sat_signed(acc_t'(s_off_q[index].re) - rounded_q, COV_W));
+          end
+        end
+        PH_NUPD: begin
+          if (cursor_q.comp) begin
+            v_off_q[index].im <=
+                factor_t'(sat_signed(acc_t'(v_off_q[index].im) - rounded_q, FACTOR_W));
+          end else begin
+            v_off_q[index].re <=
+                factor_t'(sat_signed(acc_t'(v_off_q[index].re) - rounded_q, FACTOR_W));
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // whitened channel column, one row at a time
+  always_ff @(posedge clk) begin
+    if (state_q == ST_WRITE && phase_q == PH_CHAN) begin
+      if (cursor_q.comp) begin
+        column_q[cursor_q.j].im <= sample_t'(sat_signed(rounded_q, SAMPLE_W));
+      end else begin
+        column_q[cursor_q.j].re <= sample_t'(sat_signed(rounded_q, SAMPLE_W));
+      end
+    end
+  end
+
+  always_comb begin
+    chan_item = '0;
+    chan_item.hdr.ctx = ctx_q;
+    chan_item.hdr.symbol = symbol_q;
+    chan_item.hdr.symbol_first = cursor_q.i == '0;
+    chan_item.hdr.symbol_last = cursor_q.i == last_layer;
+    chan_item.layer = layer_t'(cursor_q.i);
+    chan_item.layer_last = cursor_q.i == last_layer;
+    for (int a = 0; a < LAYERS_MAX; a++) begin
+      if (index_t'(a) <= last_layer) begin
+        chan_item.h[a] = column_q[a];
+      end
+    end
+  end
+
+  assign chan_valid = state_q == ST_PUSH;
+
+  // finished symbol
+  assign done = state_q == ST_DONE;
+  always_comb begin
+    done_slot = '0;
+    done_slot.ctx = ctx_q;
+    done_slot.symbol = symbol_q;
+    done_slot.whiten = whiten_q;
+    done_slot.lin_payload = lin_payload_q;
+    done_slot.layers = layers_q;
+    done_slot.bias = bias_q;
+    done_slot.gain = gain_q;
+    done_slot.root_mant = root_mant_q;
+    done_slot.root_exp = root_exp_q;
+    if (whiten_q) begin
+      done_slot.v_diag = v_diag_q;
+      done_slot.v_off  = v_off_q;
+    end
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      if (index_t'(l) > last_layer) begin
+        done_slot.bias[l] = '0;
+        done_slot.gain[l] = '0;
+      end
+    end
+  end
+
+  assign sums_release = state_q == ST_WRITE && phase_q == PH_MEAN && !cursor_next.valid;
+  assign busy = state_q != ST_IDLE;
+  assign busy_ctx = ctx_q;
+
+endmodule
