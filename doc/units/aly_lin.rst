@@ -9,12 +9,19 @@ For the LLRs, the nearest point with each bit value is taken from a table
 indexed by that decision, and the metric difference is scaled by the
 gain, which equals SINR/μ.
 
-The unit is a seven-stage pipeline that takes one item every other cycle
-and never stalls. The LLR lanes work on the real dimension in one cycle
-and on the imaginary dimension in the next, so one set of lanes serves
-both. An item is accepted only if none was accepted in the previous cycle
-and the output FIFO has room for every item in flight. The input ready is
-low while ``rst_n`` is low and in the first cycle after it rises.
+The unit is a seven-stage pipeline that never stalls. It takes a linear
+item with more than one layer every other cycle, because its LLR lanes work
+on the real dimension in one cycle and on the imaginary dimension in the
+next, so one set of lanes serves both. A single-layer linear item runs its
+imaginary dimension on the lanes of layer 1 in the same cycle, so these
+items, like seed items, markers and items without a payload, are taken one
+per cycle. This carries the single-layer samples of DFT-spread jobs at the
+rate ``aly_white`` delivers them.
+
+An item is accepted only if the output FIFO has room for every item in
+flight and the previous cycle did not accept a multi-layer linear item. The
+input ready is low while ``rst_n`` is low and in the first cycle after it
+rises.
 
 Ports
 -----
@@ -135,17 +142,22 @@ Latency and buffers
      - figure
    * - input accepted to ``lin_disp_valid``
      - 8 cycles when the output FIFO is empty
-   * - rate
+   * - rate, linear item with more than one layer
      - one item per 2 cycles
+   * - rate, every other item
+     - one item per cycle
    * - output FIFO depth
-     - 8
+     - 9
+
+The credit check counts the seven pipeline stages and the item at the FIFO
+output, so a depth of 9 is the least that keeps one item per cycle flowing.
 
 Power
 -----
 
 Operand registers load only for layers below the job's layer count, and
 the LLR lanes only for linear jobs and for dimension bits that the layer's
-modulation has. Seed jobs use only the slicer, and markers and other jobs
+modulation has. The lanes of layer 1 also load for single-layer items. Seed jobs use only the slicer, and markers and other jobs
 move only the item header.
 
 Timing

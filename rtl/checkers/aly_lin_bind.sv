@@ -16,5 +16,7 @@ bind aly_lin aly_lin_checker #(
     .lin_disp_seed_im(lin_disp_item.seed_im),
     .lin_disp_llr    (lin_disp_item.llr),
     .push            (tag_q[STAGES-1].valid),
-    .out_ready       (out_ready)
+    .out_ready       (out_ready),
+    .accept          (accept),
+    .accept_split    (in_split)
 );

@@ -18,7 +18,9 @@ module aly_lin_checker
     input pam_t     [LAYERS_MAX-1:0]             lin_disp_seed_im,
     input llr_t     [LAYERS_MAX-1:0][QM_MAX-1:0] lin_disp_llr,
     input logic                                  push,
-    input logic                                  out_ready
+    input logic                                  out_ready,
+    input logic                                  accept,
+    input logic                                  accept_split
 );
 
   function automatic logic item_in_range(pam_t [LAYERS_MAX-1:0] seed_re,
@@ -77,5 +79,9 @@ module aly_lin_checker
       lin_disp_valid && lin_disp_marker |-> (lin_disp_llr == '0)
       && (lin_disp_seed_re == '0) && (lin_disp_seed_im == '0))
   else $error("aly_lin: marker with a payload");
+
+  a_lanes_free :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && accept_split |=> !accept)
+  else $error("aly_lin: item accepted while the LLR lanes finish a multi-layer item");
 
 endmodule

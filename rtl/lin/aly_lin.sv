@@ -19,7 +19,7 @@ module aly_lin
 );
 
   localparam int unsigned STAGES = 7;
-  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = 9;
   localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = $clog2(STAGES + 1);
   localparam int unsigned DIMS = 2;
@@ -56,10 +56,14 @@ module aly_lin
     logic valid;
     logic linear;
     logic seed;
+    logic split;
+    logic single;
     item_hdr_t hdr;
     subcarrier_t subcarrier;
     logic [LAYERS_MAX-1:0] present;
     mod_e [LAYERS_MAX-1:0] modulation;
+    logic [LAYERS_MAX-1:0] lanes;
+    mod_e [LAYERS_MAX-1:0] lane_modulation;
   } tag_t;
 
   // lane controls of one item
@@ -135,8 +139,12 @@ module aly_lin
   logic in_linear;
   logic in_seed;
   logic in_data;
+  logic in_split;
+  logic in_single;
   logic [LAYERS_MAX-1:0] in_present;
   mod_e [LAYERS_MAX-1:0] in_modulation;
+  logic [LAYERS_MAX-1:0] in_lanes;
+  mod_e [LAYERS_MAX-1:0] in_lane_modulation;
   logic credit_ok;
   logic accept;
   logic [INFLIGHT_W-1:0] inflight;
@@ -161,8 +169,11 @@ module aly_lin
   pam_t [LAYERS_MAX-1:0][DIMS-1:0] decision_s4_q;
   pam_t [LAYERS_MAX-1:0][DIMS-1:0] decision_s5_q;
   pam_t [LAYERS_MAX-1:0][DIMS-1:0] decision_s6_q;
+  gcs_t [LAYERS_MAX-1:0] gcs_s3_q;
   gcs_t [LAYERS_MAX-1:0] gcs_s4_q;
   logic term_dim;
+  logic term_single;
+  logic product_single;
   lane_tag_t term_tag;
   lane_tag_t z_tag;
   lane_tag_t product_tag;
@@ -171,12 +182,21 @@ module aly_lin
   z_t [LAYERS_MAX-1:0][DIM_BITS-1:0] z_s4_q;
   product_t [LAYERS_MAX-1:0][DIM_BITS-1:0] product_s5_q;
   llr_t [LAYERS_MAX-1:0][DIM_BITS-1:0] llr_re_s6_q;
-  logic accept_q;
+  logic split_q;
   logic alive_q;
 
-  function automatic lane_tag_t lane_tag(logic valid, logic linear, logic [LAYERS_MAX-1:0] present,
+  function automatic lane_tag_t lane_tag(logic valid, logic linear, logic [LAYERS_MAX-1:0] lanes,
                                          mod_e [LAYERS_MAX-1:0] modulation);
-    return '{valid: valid, linear: linear, present: present, modulation: modulation};
+    return '{valid: valid, linear: linear, present: lanes, modulation: modulation};
+  endfunction
+
+  // a single-layer item runs its imaginary dimension on the lanes of layer 1
+  function automatic int source_layer(logic single, int lane);
+    return (single && lane == 1) ? 0 : lane;
+  endfunction
+
+  function automatic logic lane_dim(logic single, logic dim, int lane);
+    return single ? (lane == 1) : dim;
   endfunction
 
   function automatic logic lane_on(logic linear, logic present, mod_e modulation, int dim_bit);
@@ -188,6 +208,8 @@ module aly_lin
   assign in_linear = in_job.det_linear || (in_job.layers == layer_count_t'(1));
   assign in_seed = !in_linear && in_job.seed_en;
   assign in_data = !mmse_lin_item.hdr.marker && (in_linear || in_seed);
+  assign in_single = in_data && in_linear && (in_job.layers == layer_count_t'(1));
+  assign in_split = in_data && in_linear && !in_single;
 
   // codeword 0 takes the first floor(L/2) layers of a two-codeword job
   always_comb begin
@@ -198,6 +220,12 @@ module aly_lin
       end else begin
         in_modulation[l] = in_job.mod0;
       end
+    end
+    in_lanes = in_present;
+    in_lane_modulation = in_modulation;
+    if (in_single) begin
+      in_lanes[1] = 1'b1;
+      in_lane_modulation[1] = in_modulation[0];
     end
   end
 
@@ -210,19 +238,20 @@ module aly_lin
   end
 
   assign credit_ok = (32'(out_count) + 32'(inflight)) < OUT_DEPTH;
-  // One item per two cycles. The gate is open during reset, so the input
-  // also waits for the first edge after reset.
+  // A multi-layer linear item holds the LLR lanes for two cycles, every
+  // other item for one. The gate is open during reset, so the input also
+  // waits for the first edge after reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_q <= 1'b0;
-      alive_q  <= 1'b0;
+      split_q <= 1'b0;
+      alive_q <= 1'b0;
     end else begin
-      accept_q <= accept;
-      alive_q  <= 1'b1;
+      split_q <= accept && in_split;
+      alive_q <= 1'b1;
     end
   end
 
-  assign mmse_lin_ready = gate_open && alive_q && credit_ok && !accept_q;
+  assign mmse_lin_ready = gate_open && alive_q && credit_ok && !split_q;
   assign accept = mmse_lin_valid && mmse_lin_ready;
 
   // item tags
@@ -236,20 +265,28 @@ module aly_lin
       if (accept) begin
         tag_q[0].linear <= in_data && in_linear;
         tag_q[0].seed <= in_data && in_seed;
+        tag_q[0].split <= in_split;
+        tag_q[0].single <= in_single;
         tag_q[0].hdr <= mmse_lin_item.hdr;
         tag_q[0].subcarrier <= mmse_lin_item.subcarrier;
         tag_q[0].present <= in_present;
         tag_q[0].modulation <= in_modulation;
+        tag_q[0].lanes <= in_lanes;
+        tag_q[0].lane_modulation <= in_lane_modulation;
       end
       for (int stage = 1; stage < STAGES; stage++) begin
         tag_q[stage].valid <= tag_q[stage-1].valid;
         if (tag_q[stage-1].valid) begin
           tag_q[stage].linear <= tag_q[stage-1].linear;
           tag_q[stage].seed <= tag_q[stage-1].seed;
+          tag_q[stage].split <= tag_q[stage-1].split;
+          tag_q[stage].single <= tag_q[stage-1].single;
           tag_q[stage].hdr <= tag_q[stage-1].hdr;
           tag_q[stage].subcarrier <= tag_q[stage-1].subcarrier;
           tag_q[stage].present <= tag_q[stage-1].present;
           tag_q[stage].modulation <= tag_q[stage-1].modulation;
+          tag_q[stage].lanes <= tag_q[stage-1].lanes;
+          tag_q[stage].lane_modulation <= tag_q[stage-1].lane_modulation;
         end
       end
     end
@@ -316,24 +353,37 @@ module aly_lin
     end
   end
 
-  // The lanes serve the real dimension while an item is in stage 2 and the
-  // imaginary one a cycle later; items arrive at most every other cycle.
-  assign term_dim = tag_q[3].valid;
+  // The lanes serve the real dimension of a multi-layer item while it is in
+  // stage 2 and the imaginary one a cycle later, and no item follows it in
+  // that cycle. A single-layer item does both dimensions in stage 2.
+  assign term_dim = tag_q[3].valid && tag_q[3].split;
+  assign term_single = !term_dim && tag_q[2].valid && tag_q[2].single;
+  assign product_single = !(tag_q[5].valid && tag_q[5].split) && tag_q[4].valid && tag_q[4].single;
   assign term_tag = term_dim ? lane_tag(
-      tag_q[3].valid, tag_q[3].linear, tag_q[3].present, tag_q[3].modulation
+      tag_q[3].valid, tag_q[3].linear, tag_q[3].lanes, tag_q[3].lane_modulation
   ) : lane_tag(
-      tag_q[2].valid, tag_q[2].linear, tag_q[2].present, tag_q[2].modulation
+      tag_q[2].valid, tag_q[2].linear, tag_q[2].lanes, tag_q[2].lane_modulation
   );
-  assign z_tag = tag_q[4].valid ? lane_tag(
-      tag_q[4].valid, tag_q[4].linear, tag_q[4].present, tag_q[4].modulation
+  assign z_tag = (tag_q[4].valid && tag_q[4].split) ? lane_tag(
+      tag_q[4].valid, tag_q[4].linear, tag_q[4].lanes, tag_q[4].lane_modulation
   ) : lane_tag(
-      tag_q[3].valid, tag_q[3].linear, tag_q[3].present, tag_q[3].modulation
+      tag_q[3].valid, tag_q[3].linear, tag_q[3].lanes, tag_q[3].lane_modulation
   );
-  assign product_tag = tag_q[5].valid ? lane_tag(
-      tag_q[5].valid, tag_q[5].linear, tag_q[5].present, tag_q[5].modulation
+  assign product_tag = (tag_q[5].valid && tag_q[5].split) ? lane_tag(
+      tag_q[5].valid, tag_q[5].linear, tag_q[5].lanes, tag_q[5].lane_modulation
   ) : lane_tag(
-      tag_q[4].valid, tag_q[4].linear, tag_q[4].present, tag_q[4].modulation
+      tag_q[4].valid, tag_q[4].linear, tag_q[4].lanes, tag_q[4].lane_modulation
   );
+
+  // Carry the gain through stage 3, because single-layer items can follow
+  // each other on consecutive cycles.
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (tag_q[2].valid && tag_q[2].present[l] && tag_q[2].linear) begin
+        gcs_s3_q[l] <= gcs_s2_q[l];
+      end
+    end
+  end
 
   // metric difference of the nearest points with each bit value
   always_ff @(posedge clk) begin
@@ -346,12 +396,16 @@ module aly_lin
           pam_t point0;
           pam_t point1;
           eq_t value;
-          pair   = PAIR_ROM[{term_tag.modulation[l], 2'(dim_bit), decision_s2_q[l][term_dim]}];
+          int source;
+          logic dim;
+          source = source_layer(term_single, l);
+          dim = lane_dim(term_single, term_dim, l);
+          pair = PAIR_ROM[{term_tag.modulation[l], 2'(dim_bit), decision_s2_q[source][dim]}];
           point0 = pair[2*PAM_W-1:PAM_W];
           point1 = pair[PAM_W-1:0];
-          value  = term_dim ? x_s2_q[l].im : x_s2_q[l].re;
+          value = dim ? x_s2_q[source].im : x_s2_q[source].re;
           diff_s3_q[l][dim_bit] <= diff_t'(point1) - diff_t'(point0);
-          term_s3_q[l][dim_bit] <= term_t'(mc_s2_q[l]) * (term_t'(point1) + term_t'(point0))
+          term_s3_q[l][dim_bit] <= term_t'(mc_s2_q[source]) * (term_t'(point1) + term_t'(point0))
               - (term_t'(value) <<< (X_SHIFT + 1));
         end
       end
@@ -369,7 +423,7 @@ module aly_lin
         end
       end
       if (tag_q[3].valid && tag_q[3].present[l] && tag_q[3].linear) begin
-        gcs_s4_q[l] <= gcs_s2_q[l];
+        gcs_s4_q[l] <= gcs_s3_q[l];
       end
     end
   end
@@ -381,7 +435,9 @@ module aly_lin
         if (product_tag.valid && lane_on(
                 product_tag.linear, product_tag.present[l], product_tag.modulation[l], dim_bit
             )) begin
-          product_s5_q[l][dim_bit] <= product_t'({1'b0, gcs_s4_q[l]}) * product_t'(z_s4_q[l][dim_bit]);
+          gcs_t gain_scale;
+          gain_scale = gcs_s4_q[source_layer(product_single, l)];
+          product_s5_q[l][dim_bit] <= product_t'({1'b0, gain_scale}) * product_t'(z_s4_q[l][dim_bit]);
         end
       end
     end
@@ -404,7 +460,7 @@ module aly_lin
     for (int l = 0; l < NUM_LAYERS; l++) begin
       for (int dim_bit = 0; dim_bit < DIM_BITS; dim_bit++) begin
         if (tag_q[5].valid && lane_on(
-                tag_q[5].linear, tag_q[5].present[l], tag_q[5].modulation[l], dim_bit
+                tag_q[5].linear, tag_q[5].lanes[l], tag_q[5].lane_modulation[l], dim_bit
             )) begin
           llr_re_s6_q[l][dim_bit] <= round_llr(product_s5_q[l][dim_bit]);
         end
@@ -447,8 +503,12 @@ module aly_lin
                 tag_q[STAGES-1].modulation[l],
                 dim_bit
             )) begin
-          out_item.llr[l][2*dim_bit]   = llr_re_s6_q[l][dim_bit];
-          out_item.llr[l][2*dim_bit+1] = round_llr(product_s5_q[l][dim_bit]);
+          out_item.llr[l][2*dim_bit] = llr_re_s6_q[l][dim_bit];
+          if (tag_q[STAGES-1].single) begin
+            out_item.llr[l][2*dim_bit+1] = llr_re_s6_q[1][dim_bit];
+          end else begin
+            out_item.llr[l][2*dim_bit+1] = round_llr(product_s5_q[l][dim_bit]);
+          end
         end
       end
     end
