@@ -152,18 +152,24 @@ while both slots are taken and the solver holds a finished symbol, and the
 sample input stalls until the slot of its symbol is ready, so a small
 symbol whose transform is short waits for its solve.
 
-Markers. A marker on the group input waits at the head of that input until
-the marker of the same job is at the head of the sample input, the solver
-is idle, and every output can take it. In that cycle both markers are
-taken, the partial sum of the job (if any) and every slot of the job are
-dropped, and the marker leaves on the three outputs. While a marker of a job
-is at the head of the sample input, every slot of that job is freed, because
-``aly_idft`` has already drained every symbol of the job that it will
-drain. This frees the slots of symbols that ``aly_idft`` dropped on an
-abort. The channel groups of those symbols have already gone to ``aly_qr``,
-which drops them at the job's marker. For a job that ends normally no
-partial sum or slot is left, and the checker asserts this for every marker
-whose status is not ABORTED.
+Markers. A marker on the group input is taken once the solver is idle, no
+complete sum waits for it, the channel FIFO has room, and no earlier group
+marker is pending. It drops a partial sum (which only an abort leaves), goes
+into the channel FIFO behind the channel groups of its job, and stays
+pending. The marker of the same job on the sample input is taken once that
+group marker is pending and no sum, solve or slot of the job is left. It
+then passes through the apply stage, so it leaves on ``white_qr_re`` and
+``white_lin`` behind the job's last sample. The channel marker carries the
+header of the group marker and the other two that of the sample marker.
+
+While a marker is at the head of the sample input, a solved slot of its job
+at the head of the slots is freed if none of its samples has been taken,
+one slot per cycle. Such a symbol was dropped by ``aly_idft`` on an abort,
+because ``aly_idft`` drains every symbol it has started before it passes the
+marker. Its channel group has already gone to ``aly_qr``, which drops it at
+the job's marker. For a job that ends normally no partial sum or slot is
+dropped, and the checker asserts this for every marker whose status is not
+ABORTED.
 
 Rates and latency
 -----------------
@@ -180,17 +186,18 @@ Rates and latency
    * - sample input, linear job
      - one sample per cycle
    * - sample accepted to ``white_qr_re_valid`` and ``white_lin_valid``
-     - 7 cycles when the output FIFOs are empty
+     - 8 cycles when the output FIFOs are empty
    * - solve, last group of a symbol accepted to slot ready
      - see the solver schedule below
    * - output FIFO depth, ``white_qr_re`` and ``white_lin``
-     - 8 each
+     - 9 each
    * - channel FIFO depth
      - 4
 
 A sample is accepted only when both sample FIFOs have room for every
-sample in flight, so the two outputs never hold each other up for more than
-the FIFO depth.
+sample in flight. The check counts the seven apply stages and the item at
+the FIFO output, so a depth of 9 is the least that keeps one sample per
+cycle flowing.
 
 Solver schedule. The solver forms every result component as a sum of real
 products, one product per cycle, and writes it back

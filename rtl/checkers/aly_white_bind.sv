@@ -32,5 +32,5 @@ bind aly_white aly_white_checker u_checker (
     .lin_in_ready       (lin_in_ready),
     .release_valid      (release_valid),
     .release_index      (release_index),
-    .head_index         (head_q)
+    .oldest_index       (oldest_q)
 );

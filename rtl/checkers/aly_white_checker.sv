@@ -34,7 +34,7 @@ module aly_white_checker
     input logic                        lin_in_ready,
     input logic                        release_valid,
     input logic                        release_index,
-    input logic                        head_index
+    input logic                        oldest_index
 );
 
   // loaded diagonal of the whitening covariance, 24 fraction bits
@@ -86,7 +86,7 @@ module aly_white_checker
 
   a_release_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> release_index == head_index)
+      release_valid |-> release_index == oldest_index)
   else $error("aly_white: slot released out of order");
 
   // marker order: a job that ends normally leaves nothing to drop

@@ -58,6 +58,7 @@ module aly_white
   logic [SLOTS-1:0] slot_ready_q;
   logic [SLOTS-1:0] slot_started_q;
   logic head_q;
+  logic oldest_q;
   logic tail_q;
   logic fill_q;
   logic [SLOT_COUNT_W-1:0] slot_count_q;
@@ -94,7 +95,8 @@ module aly_white
   eq_item_t out_lin_item;
   logic release_valid;
   logic release_index;
-  logic free_head;
+  logic head_advance;
+  logic slot_free;
 
   logic chan_push;
   chan_item_t chan_in_item;
@@ -217,14 +219,19 @@ module aly_white
       .done_slot(solve_slot)
   );
 
-  // slots
-  assign free_head = release_valid || head_drop;
+  // Slots are reserved at solve start and freed in the same order. The head
+  // moves on once the last sample of its symbol is taken, while the slot
+  // stays reserved until that sample leaves the apply stage, which reads it.
+  assign head_advance = (sample_accept && sample_data && idft_white_item.hdr.symbol_last)
+      || head_drop;
+  assign slot_free = release_valid || head_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_ready_q <= '0;
       slot_started_q <= '0;
       head_q <= 1'b0;
+      oldest_q <= 1'b0;
       tail_q <= 1'b0;
       fill_q <= 1'b0;
       slot_count_q <= '0;
@@ -240,13 +247,16 @@ module aly_white
       if (sample_accept && sample_data) begin
         slot_started_q[head_q] <= 1'b1;
       end
-      if (free_head) begin
+      if (head_advance) begin
         slot_ready_q[head_q] <= 1'b0;
         head_q <= !head_q;
       end
-      if (solve_start && !free_head) begin
+      if (slot_free) begin
+        oldest_q <= !oldest_q;
+      end
+      if (solve_start && !slot_free) begin
         slot_count_q <= slot_count_q + 1'b1;
-      end else if (free_head && !solve_start) begin
+      end else if (slot_free && !solve_start) begin
         slot_count_q <= slot_count_q - 1'b1;
       end
     end
@@ -261,11 +271,11 @@ module aly_white
   // sample input
   assign sample_data = idft_white_valid && !idft_white_item.hdr.marker;
   assign sample_marker = idft_white_valid && idft_white_item.hdr.marker;
-  assign head_ready = (slot_count_q != '0) && slot_ready_q[head_q];
+  assign head_ready = slot_ready_q[head_q];
 
   // drop a solved symbol that aly_idft will never drain
   assign head_drop = sample_marker && head_ready && !slot_started_q[head_q]
-      && (slot_q[head_q].ctx == idft_white_item.hdr.ctx);
+      && (oldest_q == head_q) && (slot_q[head_q].ctx == idft_white_item.hdr.ctx);
 
   always_comb begin
     ctx_held = (acc_full_q && acc_ctx_q == idft_white_item.hdr.ctx)
