@@ -146,11 +146,14 @@ whitening job it goes on to Σ_w, the Cholesky factorization and Hw, writing
 the L columns of Hw to the channel FIFO as they are finished. The slot
 receives V, the bias and gain of every layer and (Ym, Em) for the job's M.
 
-The apply stage takes the time samples of the oldest ready slot. A slot is
-freed after its symbol's last sample is accepted. The group input stalls
-while both slots are taken and the solver holds a finished symbol, and the
-sample input stalls until the slot of its symbol is ready, so a small
-symbol whose transform is short waits for its solve.
+The apply stage takes the time samples of the oldest ready slot. After the
+last sample of its symbol is taken the next slot becomes the head, and the
+slot is freed when that sample leaves the apply stage, which reads the slot
+until then. The group input stalls while the accumulator holds a complete
+symbol that the solver has not read, which happens while the solver is busy
+or both slots are reserved. The sample input stalls until the slot of its
+symbol is ready, so a small symbol whose transform is short waits for its
+solve.
 
 Markers. A marker on the group input is taken once the solver is idle, no
 complete sum waits for it, the channel FIFO has room, and no earlier group
@@ -200,13 +203,36 @@ the FIFO output, so a depth of 9 is the least that keeps one sample per
 cycle flowing.
 
 Solver schedule. The solver forms every result component as a sum of real
-products, one product per cycle, and writes it back
-``SOLVE_DRAIN`` (4) cycles after its last product. A result that feeds a
-later product is therefore written before it is read, and no other hazard
-check is needed. Each Cholesky step waits for ``aly_rsqrt``, and the bias
-and gain wait for ``aly_recip``. The solve takes one sequence per symbol,
-against at least 11,893 cycles per symbol at air rate, so one solver serves
-every layer count.
+products, one product per cycle, and writes it back 4 cycles after its last
+product issues. A result that feeds a later product is therefore written
+before it is read, and no hazard check is needed. Each Cholesky step waits
+for ``aly_rsqrt``, and the bias and gain wait for ``aly_recip``. From solver
+start to a ready slot the schedule takes the cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - cycles
+   * - whitening, 4 layers
+     - 931
+   * - whitening, 3 layers
+     - 455
+   * - whitening, 2 layers
+     - 175
+   * - linear, 1 to 4 layers
+     - 17 to 35
+
+One solve is needed per symbol, against at least 11,893 cycles per symbol
+at air rate, and the solve of a symbol overlaps the transform of the one
+before it. Only back-to-back symbols of very small allocations, not paced at
+air rate, wait for the solver.
+
+Every multiply of the solver splits its operands (up to 38 × 31 bits) into
+four partial products of at most 20 × 17 bits in one stage and adds them to
+the accumulator in the next. The apply stage splits each 30-bit factor entry
+into a high and a low half, which use the same multipliers on the two cycles
+of a whitened sample.
 
 Power
 -----
@@ -216,6 +242,14 @@ cycles that change them, and only for layers below the job's layer count.
 The apply stage loads its multiplier operands only for whitening jobs and
 the scaling registers only for layers below the layer count. Markers move
 only header registers.
+
+Size
+----
+
+Yosys counts 16,550 flop bits in the unit (``read_slang --no-implicit-memories
+-f rtl/white.f --top aly_white``, then ``proc``, ``flatten``, ``opt_clean``,
+``wreduce`` and ``stat -width``). The two sample FIFOs hold about a third of
+them.
 
 Reset
 -----
