@@ -243,6 +243,15 @@ The apply stage loads its multiplier operands only for whitening jobs and
 the scaling registers only for layers below the layer count. Markers move
 only header registers.
 
+Timing
+------
+
+Every multiply has a stage of its own and stays within about 20 × 17 bits.
+The deepest stages are the row sum of the apply stage, which adds up to 16
+partial products of one row, and the accumulate stage of the solver, which
+adds four partial products to a 72-bit sum. The unit has not yet been
+synthesized or timed.
+
 Size
 ----
 

@@ -735,9 +735,6 @@ module aly_white_solve
   // write the component back
   always_ff @(posedge clk) begin
     if (state_q == ST_ARITH && count_ready_q && root_ready_q) begin
-      d_diag_q <= '0;
-      d_off_q  <= '0;
-      s_off_q  <= '0;
       v_diag_q <= '0;
       v_off_q  <= '0;
     end
