@@ -53,6 +53,8 @@ rtl/kb/aly_kb_prep.sv
 rtl/llr/aly_llr.sv
 rtl/white/aly_white.sv
 rtl/white/aly_white_apply.sv
+rtl/white/aly_white_cursor.sv
+rtl/white/aly_white_mac.sv
 rtl/white/aly_white_solve.sv
 rtl/wr/aly_wr.sv
 rtl/wr/aly_wr_demap.sv

@@ -6,4 +6,6 @@ rtl/qr/aly_recip.sv
 rtl/qr/aly_rsqrt.sv
 rtl/white/aly_white.sv
 rtl/white/aly_white_apply.sv
+rtl/white/aly_white_cursor.sv
+rtl/white/aly_white_mac.sv
 rtl/white/aly_white_solve.sv

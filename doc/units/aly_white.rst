@@ -34,8 +34,12 @@ Structure
      - stream control, group accumulator, the two symbol slots, marker
        join, the three output FIFOs, ``busy``
    * - ``aly_white_solve``
-     - sequential solver with one real multiplier, one ``aly_rsqrt`` and one
-       ``aly_recip``, working registers for D, S and V
+     - sequential solver with one ``aly_rsqrt`` and one ``aly_recip``,
+       working registers for D, S and V, write-back of every component
+   * - ``aly_white_cursor``
+     - order of the components of each solver phase and their products
+   * - ``aly_white_mac``
+     - the solver's one real multiplier, accumulator and rounding shift
    * - ``aly_white_apply``
      - per-sample scaling by 1/√M and the block exponents, whitening by V^H
    * - ``aly_white_pkg``

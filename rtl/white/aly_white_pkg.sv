@@ -21,6 +21,43 @@ package aly_white_pkg;
 
   localparam int unsigned COUNT_W = GROUP_W + 1;
 
+  // solver products and accumulator
+  localparam int unsigned OP_A_W = 38;
+  localparam int unsigned OP_B_W = 31;
+  localparam int unsigned ACC_W = OP_A_W + OP_B_W + 3;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned INDEX_W = 3;
+
+  typedef logic signed [OP_A_W-1:0] op_a_t;
+  typedef logic signed [OP_B_W-1:0] op_b_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  typedef enum logic [2:0] {
+    PH_MEAN,
+    PH_COV,
+    PH_VOFF,
+    PH_ROW,
+    PH_SCHUR,
+    PH_NUPD,
+    PH_CHAN
+  } phase_e;
+
+  // component cursor: entry (i, j), real or imaginary part
+  typedef struct packed {
+    logic   valid;
+    index_t i;
+    index_t j;
+    logic   comp;
+  } cursor_t;
+
+  // one real product of a component
+  typedef struct packed {
+    op_a_t a;
+    op_b_t b;
+    logic  negate;
+  } term_t;
+
   typedef logic [SUM_DIAG_W-1:0] sum_diag_t;
   typedef logic signed [SUM_OFF_W-1:0] sum_off_t;
   typedef logic signed [COV_W-1:0] cov_t;
@@ -61,5 +98,14 @@ package aly_white_pkg;
     logic [RSQRT_MANT_W-1:0] root_mant;
     logic signed [ARITH_EXP_W-1:0] root_exp;
   } slot_t;
+
+  // a Cholesky sub-step with no component
+  function automatic logic phase_empty(phase_e phase, index_t step, index_t top);
+    case (phase)
+      PH_VOFF: return step == '0;
+      PH_ROW, PH_SCHUR, PH_NUPD: return step == top;
+      default: return 1'b0;
+    endcase
+  endfunction
 
 endpackage

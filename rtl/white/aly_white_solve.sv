@@ -28,14 +28,6 @@ module aly_white_solve
     output slot_t                           done_slot
 );
 
-  localparam int unsigned OP_A_W = 38;
-  localparam int unsigned OP_B_W = 31;
-  localparam int unsigned A_LOW_W = 19;
-  localparam int unsigned B_LOW_W = 16;
-  localparam int unsigned PART_W = OP_A_W + OP_B_W;
-  localparam int unsigned ACC_W = PART_W + 3;
-  localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned INDEX_W = 3;
   localparam int unsigned DRAIN = 2;
   localparam int unsigned COV_SHIFT = 24;
   localparam int unsigned MEAN_SHIFT = 17;
@@ -44,11 +36,6 @@ module aly_white_solve
   localparam int unsigned FACTOR_EXP = 12;
   localparam int unsigned GAIN_EXP = 15;
   localparam int unsigned BIAS_SHIFT = 7;
-
-  typedef logic signed [OP_A_W-1:0] op_a_t;
-  typedef logic signed [OP_B_W-1:0] op_b_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic [INDEX_W-1:0] index_t;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -65,35 +52,10 @@ module aly_white_solve
     ST_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
-    PH_MEAN,
-    PH_COV,
-    PH_VOFF,
-    PH_ROW,
-    PH_SCHUR,
-    PH_NUPD,
-    PH_CHAN
-  } phase_e;
-
   typedef struct packed {
     logic signed [OP_A_W-1:0] re;
     logic signed [OP_A_W-1:0] im;
   } wide_cplx_t;
-
-  // component cursor: entry (i, j), real or imaginary part
-  typedef struct packed {
-    logic   valid;
-    index_t i;
-    index_t j;
-    logic   comp;
-  } cursor_t;
-
-  // one real product of a component
-  typedef struct packed {
-    op_a_t a;
-    op_b_t b;
-    logic  negate;
-  } term_t;
 
   state_e state_q;
   phase_e phase_q;
@@ -138,18 +100,9 @@ module aly_white_solve
   gain_t [LAYERS_MAX-1:0] gain_q;
 
   term_t term;
-  term_t term_s1_q;
-  logic issue_s1_q;
-  logic first_s1_q;
-  logic signed [PART_W-1:0] part_ll_s2_q;
-  logic signed [PART_W-1:0] part_lh_s2_q;
-  logic signed [PART_W-1:0] part_hl_s2_q;
-  logic signed [PART_W-1:0] part_hh_s2_q;
-  logic negate_s2_q;
-  logic issue_s2_q;
-  logic first_s2_q;
-  acc_t acc_q;
   acc_t rounded_q;
+  logic mac_issue;
+  logic mac_first;
   logic [SHIFT_W-1:0] round_shift;
 
   logic root_in_valid;
@@ -244,125 +197,21 @@ module aly_white_solve
     return result;
   endfunction
 
-  // index ranges of the components of a phase
-  function automatic index_t first_row(phase_e phase, index_t step);
-    case (phase)
-      PH_ROW:   return step;
-      PH_SCHUR: return step + 1'b1;
-      default:  return '0;
-    endcase
-  endfunction
-
-  function automatic index_t last_row(phase_e phase, index_t step, index_t top);
-    case (phase)
-      PH_VOFF: return step - 1'b1;
-      PH_ROW:  return step;
-      PH_NUPD: return step;
-      default: return top;
-    endcase
-  endfunction
-
-  function automatic index_t first_col(phase_e phase, index_t step, index_t row);
-    case (phase)
-      PH_MEAN, PH_COV, PH_SCHUR: return row;
-      PH_VOFF: return step;
-      PH_ROW, PH_NUPD: return step + 1'b1;
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic index_t last_col(phase_e phase, index_t step, index_t row, index_t top,
-                                      logic whiten);
-    case (phase)
-      PH_MEAN: return whiten ? top : row;
-      PH_VOFF: return step;
-      default: return top;
-    endcase
-  endfunction
-
-  function automatic logic real_only(phase_e phase, index_t row, index_t col);
-    return (phase == PH_MEAN || phase == PH_COV || phase == PH_SCHUR) && (row == col);
-  endfunction
-
-  function automatic logic phase_empty(phase_e phase, index_t step, index_t top);
-    case (phase)
-      PH_VOFF: return step == '0;
-      PH_ROW, PH_SCHUR, PH_NUPD: return step == top;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   assign last_layer = index_t'(layers_q) - 1'b1;
 
-  // first component of the phase that follows the current one
-  always_comb begin
-    phase_after = phase_q;
-    phase_after_valid = 1'b0;
-    case (phase_q)
-      PH_VOFF: begin
-        if (!phase_empty(PH_ROW, step_q, last_layer)) begin
-          phase_after = PH_ROW;
-          phase_after_valid = 1'b1;
-        end
-      end
-      PH_ROW: begin
-        phase_after = PH_SCHUR;
-        phase_after_valid = 1'b1;
-      end
-      PH_SCHUR: begin
-        phase_after = PH_NUPD;
-        phase_after_valid = 1'b1;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_comb begin
-    cursor_first.valid = 1'b1;
-    cursor_first.i = first_row(phase_after, step_q);
-    cursor_first.j = first_col(phase_after, step_q, cursor_first.i);
-    cursor_first.comp = 1'b0;
-  end
-
-  // next component of the current phase
-  always_comb begin
-    cursor_next = cursor_q;
-    if (!cursor_q.comp && !real_only(phase_q, cursor_q.i, cursor_q.j)) begin
-      cursor_next.comp = 1'b1;
-    end else if (cursor_q.j < last_col(phase_q, step_q, cursor_q.i, last_layer, whiten_q)) begin
-      cursor_next.j = cursor_q.j + 1'b1;
-      cursor_next.comp = 1'b0;
-    end else if (cursor_q.i < last_row(phase_q, step_q, last_layer)) begin
-      cursor_next.i = cursor_q.i + 1'b1;
-      cursor_next.j = first_col(phase_q, step_q, cursor_q.i + 1'b1);
-      cursor_next.comp = 1'b0;
-    end else begin
-      cursor_next.valid = 1'b0;
-    end
-  end
-
-  // products of the current component
-  always_comb begin
-    case (phase_q)
-      PH_COV: begin
-        term_last  = last_layer;
-        term_parts = 1'b1;
-      end
-      PH_SCHUR, PH_NUPD: begin
-        term_last  = step_q;
-        term_parts = 1'b1;
-      end
-      PH_CHAN: begin
-        term_last  = cursor_q.j;
-        term_parts = 1'b1;
-      end
-      default: begin
-        term_last  = '0;
-        term_parts = 1'b0;
-      end
-    endcase
-  end
+  aly_white_cursor u_cursor (
+      .phase            (phase_q),
+      .step             (step_q),
+      .last_layer       (last_layer),
+      .whiten           (whiten_q),
+      .cursor           (cursor_q),
+      .cursor_next      (cursor_next),
+      .phase_after      (phase_after),
+      .phase_after_valid(phase_after_valid),
+      .cursor_first     (cursor_first),
+      .term_last        (term_last),
+      .term_parts       (term_parts)
+  );
 
   // operands of the current product
   always_comb begin
@@ -665,56 +514,21 @@ module aly_white_solve
     end
   end
 
-  // product pipeline: operands, four partial products, accumulate
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_s1_q <= 1'b0;
-      issue_s2_q <= 1'b0;
-    end else begin
-      issue_s1_q <= state_q == ST_ISSUE;
-      issue_s2_q <= issue_s1_q;
-    end
-  end
+  // multiply-accumulate of the component's products
+  assign mac_issue = state_q == ST_ISSUE;
+  assign mac_first = (term_q == ((phase_q == PH_SCHUR || phase_q == PH_NUPD) ? step_q : '0))
+      && !part_q;
 
-  always_ff @(posedge clk) begin
-    if (state_q == ST_ISSUE) begin
-      term_s1_q <= term;
-      first_s1_q <= (term_q == ((phase_q == PH_SCHUR || phase_q == PH_NUPD) ? step_q : '0))
-          && !part_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_s1_q) begin
-      logic signed [A_LOW_W:0] a_low;
-      logic signed [OP_A_W-A_LOW_W-1:0] a_high;
-      logic signed [B_LOW_W:0] b_low;
-      logic signed [OP_B_W-B_LOW_W-1:0] b_high;
-      a_low  = {1'b0, term_s1_q.a[A_LOW_W-1:0]};
-      a_high = term_s1_q.a[OP_A_W-1:A_LOW_W];
-      b_low  = {1'b0, term_s1_q.b[B_LOW_W-1:0]};
-      b_high = term_s1_q.b[OP_B_W-1:B_LOW_W];
-      part_ll_s2_q <= PART_W'(a_low) * PART_W'(b_low);
-      part_lh_s2_q <= PART_W'(a_low) * PART_W'(b_high);
-      part_hl_s2_q <= PART_W'(a_high) * PART_W'(b_low);
-      part_hh_s2_q <= PART_W'(a_high) * PART_W'(b_high);
-      negate_s2_q  <= term_s1_q.negate;
-      first_s2_q   <= first_s1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_s2_q) begin
-      acc_t product;
-      product = acc_t'(part_ll_s2_q) + (acc_t'(part_lh_s2_q) <<< B_LOW_W)
-          + (acc_t'(part_hl_s2_q) <<< A_LOW_W) + (acc_t'(part_hh_s2_q) <<< (A_LOW_W + B_LOW_W));
-      if (first_s2_q) begin
-        acc_q <= negate_s2_q ? -product : product;
-      end else begin
-        acc_q <= negate_s2_q ? acc_q - product : acc_q + product;
-      end
-    end
-  end
+  aly_white_mac u_mac (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (mac_issue),
+      .issue_term (term),
+      .issue_first(mac_first),
+      .round      (state_q == ST_ROUND),
+      .round_shift(round_shift),
+      .rounded    (rounded_q)
+  );
 
   // rounding shift of the phase
   always_comb begin
@@ -724,12 +538,6 @@ module aly_white_solve
       PH_CHAN: round_shift = SHIFT_W'(CHAN_SHIFT);
       default: round_shift = SHIFT_W'(COV_SHIFT);
     endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ST_ROUND) begin
-      rounded_q <= (acc_q + (acc_t'(1) <<< (round_shift - 1'b1))) >>> round_shift;
-    end
   end
 
   // write the component back
