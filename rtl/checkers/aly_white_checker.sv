@@ -77,7 +77,7 @@ module aly_white_checker
       !busy |-> !white_qr_chan_valid && !white_qr_re_valid && !white_lin_valid)
   else $error("aly_white: output valid while not busy");
 
-  // context ownership: a sample belongs to the solved symbol at the head
+  // samples belong to the solved symbol at the head
   a_sample_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       sample_take |-> head_ready && head_ctx == idft_white_item.hdr.ctx
@@ -89,7 +89,7 @@ module aly_white_checker
       release_valid |-> release_index == oldest_index)
   else $error("aly_white: slot released out of order");
 
-  // marker order: a job that ends normally leaves nothing to drop
+  // a job that ends normally leaves nothing to drop
   a_marker_no_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
       marker_take && mmse_white_item.hdr.status != STATUS_ABORTED |-> !acc_active)
@@ -111,7 +111,7 @@ module aly_white_checker
       pivot_valid |-> pivot_value >= PIVOT_MIN && pivot_value <= PIVOT_MAX)
   else $error("aly_white: Cholesky pivot below the loading value or out of range");
 
-  // rates: a whitened sample holds the multipliers for two cycles
+  // a whitened sample holds the multipliers for two cycles
   a_split_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
       split |-> !(idft_white_valid && idft_white_ready))

@@ -40,7 +40,7 @@ module aly_white_apply
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // real products of conj(V_ka) xs_k: re.re, im.im, re.im, im.re
+  // real products of conj(V_ka) xs_k, in the order re.re, im.im, re.im, im.re
   typedef part_t [PAIRS-1:0] parts_t;
 
   typedef struct packed {
@@ -252,7 +252,7 @@ module aly_white_apply
     end
   end
 
-  // sum the products of every row: w = conj(V)^T xs
+  // sum the products of every row of V^H xs
   always_ff @(posedge clk) begin
     for (int row = 0; row < NUM_LAYERS; row++) begin
       if (tag_q[4].valid && tag_q[4].whiten && tag_q[4].present[row]) begin

@@ -16,7 +16,7 @@ module aly_white_cursor
     output logic    term_parts
 );
 
-  // index ranges of the components of a kind
+  // index ranges of the components of a phase
   function automatic index_t first_row(phase_e kind, index_t pivot);
     case (kind)
       PH_ROW:   return pivot;

@@ -30,7 +30,7 @@ module aly_white_mac
   acc_t acc_q;
   acc_t rounded_q;
 
-  // product pipeline: operands, four partial products, accumulate
+  // operands, four partial products, accumulate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_s1_q <= 1'b0;

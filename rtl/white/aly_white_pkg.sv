@@ -43,7 +43,7 @@ package aly_white_pkg;
     PH_CHAN
   } phase_e;
 
-  // component cursor: entry (i, j), real or imaginary part
+  // component cursor, entry (i, j) and its real or imaginary part
   typedef struct packed {
     logic   valid;
     index_t i;

@@ -442,7 +442,7 @@ module aly_white_solve
     end
   end
 
-  // shared reciprocal square root: 1/sqrt(M) at the start, then the pivots
+  // shared reciprocal square root, 1/sqrt(M) first and then the pivots
   assign pivot_issue   = state_q == ST_PIVOT;
   assign pivot_value   = RSQRT_IN_W'((s_diag_q[step_q] > cov_t'(1)) ? s_diag_q[step_q] : cov_t'(1));
   assign pivot_valid   = pivot_issue;
@@ -459,7 +459,7 @@ module aly_white_solve
       .out_exp  (root_out_exp)
   );
 
-  // shared reciprocal: 1/N at the start, then 1/D_ll for the gains
+  // shared reciprocal, 1/N first and then 1/D_ll for the gains
   assign recip_in_valid = (state_q == ST_IDLE && start)
       || (state_q == ST_GAIN && gain_issue_q <= last_layer);
   assign recip_in_value = (state_q == ST_GAIN) ? RECIP_IN_W'(d_diag_q[gain_issue_q])
