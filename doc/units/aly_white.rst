@@ -260,8 +260,8 @@ Size
 ----
 
 Yosys counts 16,550 flop bits in the unit (``read_slang --no-implicit-memories
--f rtl/white.f --top aly_white``, then ``proc``, ``flatten``, ``opt_clean``,
-``wreduce`` and ``stat -width``). The two sample FIFOs hold about a third of
+-f rtl/white.f --top aly_white``, then ``proc``, ``opt_clean``, ``wreduce``
+and ``stat -width``). The two sample FIFOs hold about a third of
 them.
 
 Reset
