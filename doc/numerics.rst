@@ -566,5 +566,5 @@ gives the streams that carry each output.
 
 Double precision. The same equations with every rounding and saturation
 removed, the loading kept at 2^−24 and the pivot clamp kept, define the
-double-precision model. The two ``aly_rsqrt`` and ``aly_recip`` results
-then become exact.
+double-precision model. Every result of ``aly_rsqrt`` and ``aly_recip`` then
+becomes exact.
