@@ -128,8 +128,9 @@ The outputs carry the following, in job and symbol order.
        payload; the job's marker
      - per sample t, x̂, bias and gain; the job's marker
 
-Every data item carries the header of its time sample. A marker leaves on
-all three outputs with the header of the sample input's marker.
+A sample item carries the header of its time sample, and a channel column
+the context and symbol of its symbol with status OK. The markers are given
+under "Operation".
 
 In DFT-spread jobs ``aly_qr`` takes one channel group for all M samples of
 a symbol, instead of one per G REs. For a linear job it drops the channel
