@@ -8,7 +8,7 @@ package aly_white_pkg;
   localparam int unsigned SUM_DIAG_W = 36;
   localparam int unsigned SUM_OFF_W = 37;
   localparam int unsigned COV_W = 26;
-  localparam int unsigned COV_FRAC = 24;
+  localparam int unsigned COV_FRAC = GINV_FRAC;
   localparam logic [GINV_DIAG_W-1:0] UNIT_DIAG = GINV_DIAG_W'(1 << COV_FRAC);
 
   // inverse factor and negated inverse sums, 16 fraction bits
