@@ -8,7 +8,7 @@ bind aly_kb aly_kb_checker #(
     .gate_open     (gate_open),
     .busy          (busy),
     .freeze_q      (freeze_q),
-    .out_count     (u_list.out_count),
+    .out_count     (u_list.lists_q),
     .disp_kb_valid (disp_kb_valid),
     .disp_kb_ready (disp_kb_ready),
     .disp_kb_vector(disp_kb_vector),
@@ -18,11 +18,13 @@ bind aly_kb aly_kb_checker #(
 );
 
 bind aly_kb_level aly_kb_level_checker #(
-    .LOAD_BUFFERS(LOAD_BUFFERS)
+    .LEVEL_STORES (LEVEL_STORES),
+    .EARLY_RESERVE(EARLY_RESERVE)
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .run              (run),
+    .busy             (busy),
     .occupancy_q      (occupancy_q),
     .active_q         (active_q),
     .merge_valid      (merge_valid),
@@ -32,8 +34,13 @@ bind aly_kb_level aly_kb_level_checker #(
     .target_q         (target_q),
     .expand_lane_valid(expand_lane_valid),
     .expand_slot      (expand_slot),
-    .expand_buffer    (expand_buffer),
-    .complete_q       (complete_q)
+    .expand_store     (expand_store),
+    .expand_rank      (expand_rank),
+    .complete_q       (complete_q),
+    .absent_in        (run && |up_lane_valid && in_row.points == 5'd1),
+    .terms_q          ({u_expand.terms_q[1], u_expand.terms_q[0]}),
+    .absent_update    (run && update && points_q[merge_slot] == 5'd1),
+    .unit_q           (unit_q)
 );
 
 bind aly_kb_array aly_kb_array_checker #(

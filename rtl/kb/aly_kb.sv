@@ -29,6 +29,8 @@ module aly_kb
   logic run;
   slot_t phase_q;
   slot_t in_slot_q;
+  vector_id_t in_id_q;
+  logic id_free;
   logic accept;
   logic [FLIGHT_W-1:0] in_flight_q;
   logic pop;
@@ -37,7 +39,9 @@ module aly_kb
   logic [SLOTS-1:0] slot_free[LEVELS+1];
   logic forward_valid[LEVELS+1];
   slot_t forward_slot[LEVELS+1];
-  kb_work_t forward_work[LEVELS+1];
+  vector_id_t forward_id[LEVELS+1];
+  logic read_valid[LEVELS+1];
+  vector_id_t read_id[LEVELS+1];
   logic [1:0] lane_valid[LEVELS+1];
   logic done[LEVELS+1];
   slot_t emit_slot[LEVELS+1];
@@ -47,20 +51,29 @@ module aly_kb
   logic [LEVELS:0] stage_busy;
   logic root_valid;
   slot_t root_slot;
+  logic row_write;
+  vector_id_t row_write_id;
+  kb_row_t [LEVELS-1:0] row_write_data;
+  logic head_write;
+  vector_id_t head_write_id;
+  kb_head_t head_write_data;
 
   assign run = !freeze_q;
+  // An id is reused only after the list of its last holder has left.
+  assign id_free = in_flight_q < FLIGHT_W'(VECTOR_IDS);
   // no vector is taken before the first edge out of reset
-  assign disp_kb_ready = live_q && gate_open && run && slot_free[0][in_slot_q];
+  assign disp_kb_ready = live_q && gate_open && run && slot_free[0][in_slot_q] && id_free;
   assign accept = disp_kb_valid && disp_kb_ready;
   assign pop = kb_coll_valid && kb_coll_ready;
 
-  // advance freeze, phase and input slot
+  // advance freeze, phase, input slot and vector id
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
       freeze_q <= 1'b0;
       phase_q <= '0;
       in_slot_q <= '0;
+      in_id_q <= '0;
       in_flight_q <= '0;
     end else begin
       live_q   <= 1'b1;
@@ -70,6 +83,7 @@ module aly_kb
       end
       if (accept) begin
         in_slot_q <= (in_slot_q == slot_t'(SLOTS - 1)) ? '0 : in_slot_q + 1'b1;
+        in_id_q   <= in_id_q + 1'b1;
       end
       if (accept != pop) begin
         in_flight_q <= accept ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
@@ -80,17 +94,26 @@ module aly_kb
   aly_kb_prep #(
       .NUM_LAYERS(NUM_LAYERS)
   ) u_prep (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .in_valid     (accept),
-      .in_slot      (in_slot_q),
-      .in_vector    (disp_kb_vector),
-      .forward_valid(forward_valid[0]),
-      .forward_slot (forward_slot[0]),
-      .forward_work (forward_work[0]),
-      .root_valid   (root_valid),
-      .root_slot    (root_slot)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .in_valid       (accept),
+      .in_slot        (in_slot_q),
+      .in_id          (in_id_q),
+      .in_vector      (disp_kb_vector),
+      .row_write      (row_write),
+      .row_write_id   (row_write_id),
+      .row_write_data (row_write_data),
+      .head_write     (head_write),
+      .head_write_id  (head_write_id),
+      .head_write_data(head_write_data),
+      .forward_valid  (forward_valid[0]),
+      .forward_slot   (forward_slot[0]),
+      .forward_id     (forward_id[0]),
+      .root_read_valid(read_valid[0]),
+      .root_read_id   (read_id[0]),
+      .root_valid     (root_valid),
+      .root_slot      (root_slot)
   );
 
   // feed the root to level 0 as its only parent
@@ -103,20 +126,26 @@ module aly_kb
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     aly_kb_level #(
-        .NUM_LAYERS  (NUM_LAYERS),
-        .LEVEL       (level),
-        .PARENTS     ((level == 0) ? 1 : KBEST_MAX),
-        .LOAD_BUFFERS((level == 0) ? BUFFERS_MAX : BUFFERS)
+        .NUM_LAYERS   (NUM_LAYERS),
+        .LEVEL        (level),
+        .PARENTS      ((level == 0) ? 1 : KBEST_MAX),
+        .LEVEL_STORES ((level == 0) ? STORES_FIRST : STORES),
+        .EARLY_RESERVE(level != 0)
     ) u_level (
         .clk               (clk),
         .rst_n             (rst_n),
         .run               (run),
         .phase             (phase_q),
+        .row_write         (row_write),
+        .row_write_id      (row_write_id),
+        .row_write_data    (row_width(level)'(row_write_data[level])),
         .up_reserve_valid  ((level == 0) ? accept : forward_valid[level]),
         .up_reserve_slot   ((level == 0) ? in_slot_q : forward_slot[level]),
         .up_forward_valid  (forward_valid[level]),
         .up_forward_slot   (forward_slot[level]),
-        .up_forward_work   (forward_work[level]),
+        .up_forward_id     (forward_id[level]),
+        .up_read_valid     (read_valid[level]),
+        .up_read_id        (read_id[level]),
         .up_lane_valid     (lane_valid[level]),
         .up_done           (done[level]),
         .up_slot           (emit_slot[level]),
@@ -127,7 +156,9 @@ module aly_kb
         .down_slot_free    (slot_free[level+1]),
         .down_forward_valid(forward_valid[level+1]),
         .down_forward_slot (forward_slot[level+1]),
-        .down_forward_work (forward_work[level+1]),
+        .down_forward_id   (forward_id[level+1]),
+        .down_read_valid   (read_valid[level+1]),
+        .down_read_id      (read_id[level+1]),
         .down_lane_valid   (lane_valid[level+1]),
         .down_done         (done[level+1]),
         .down_slot         (emit_slot[level+1]),
@@ -146,9 +177,12 @@ module aly_kb
       .clk             (clk),
       .rst_n           (rst_n),
       .run             (run),
+      .head_write      (head_write),
+      .head_write_id   (head_write_id),
+      .head_write_data (head_write_data),
       .up_forward_valid(forward_valid[LEVELS]),
       .up_forward_slot (forward_slot[LEVELS]),
-      .up_forward_work (forward_work[LEVELS]),
+      .up_forward_id   (forward_id[LEVELS]),
       .up_lane_valid   (lane_valid[LEVELS]),
       .up_done         (done[LEVELS]),
       .up_slot         (emit_slot[LEVELS]),

@@ -5,7 +5,8 @@ module aly_kb_expand
   import aly_kb_pkg::*;
 #(
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
-    parameter int unsigned LEVEL = 0
+    parameter int unsigned LEVEL = 0,
+    parameter int unsigned STORE_W = 1
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -13,39 +14,47 @@ module aly_kb_expand
     input  logic         [1:0] in_lane_valid,
     input  logic               in_done,
     input  slot_t              in_slot,
-    input  buffer_t            in_buffer,
+    input  logic [STORE_W-1:0] in_buffer,
     input  rank_t              in_rank,
     input  count_t             in_count,
     input  kb_survivor_t [1:0] in_entry,
-    input  kb_work_t           in_work,
+    input  kb_row_t            in_row,
     output logic         [1:0] out_lane_valid,
     output logic               out_done,
     output slot_t              out_slot,
-    output buffer_t            out_buffer,
+    output logic [STORE_W-1:0] out_buffer,
     output rank_t              out_rank,
     output count_t             out_count,
-    output kb_parent_t   [1:0] out_parent
+    output logic         [4:0] out_points,
+    output row_t               out_diag,
+    output kbest_e             out_kbest,
+    output kb_select_t   [1:0] out_child,
+    output kb_path_t     [1:0] out_path
 );
 
   localparam int unsigned STAGES = 9;
   localparam int unsigned LANES = 2;
+  localparam int unsigned CARRY_W = DIST_W + PAM_W * LEVEL;
+
+  typedef logic [CARRY_W-1:0] carry_t;
 
   typedef struct packed {
     logic [LANES-1:0] lane_valid;
     logic done;
     slot_t slot;
-    buffer_t buffer;
+    logic [STORE_W-1:0] buffer;
     rank_t rank;
     count_t count;
+    logic [4:0] points;
+    kbest_e kbest;
     logic absent;
   } meta_t;
 
   meta_t meta_q[STAGES];
   logic [LANES-1:0] lane_go[STAGES];
 
-  // per-lane payload
-  kb_survivor_t survivor_q[STAGES][LANES];
-  logic [4:0] points_q[STAGES];
+  // per-lane payload; a survivor keeps only its distance and upper symbols
+  carry_t survivor_q[STAGES][LANES];
   row_t diag_q[STAGES];
 
   terms_t terms_q[LANES];
@@ -69,11 +78,27 @@ module aly_kb_expand
   logic input_absent;
   logic [4:0] input_points;
 
-  assign input_points = level_points(in_work, LEVEL, NUM_LAYERS);
+  assign input_points = in_row.points;
   assign input_absent = input_points == 5'd1;
 
+  function automatic carry_t survivor_carry(kb_survivor_t survivor);
+    return CARRY_W'({survivor.sym, survivor.distance});
+  endfunction
+
+  function automatic sym_t carry_sym(carry_t carry);
+    return sym_t'($bits(sym_t)'(carry >> DIST_W));
+  endfunction
+
+  // A level of an absent layer loads none of its operand registers.
+  logic [LANES-1:0] operand_load;
+  logic [STAGES-1:0] stage_present;
+
   always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      operand_load[lane] = run && in_lane_valid[lane] && !input_absent;
+    end
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      stage_present[stage] = run && |meta_q[stage].lane_valid && !meta_q[stage].absent;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         lane_go[stage][lane] = run && meta_q[stage].lane_valid[lane] && !meta_q[stage].absent;
       end
@@ -93,6 +118,8 @@ module aly_kb_expand
       meta_q[0].buffer <= in_buffer;
       meta_q[0].rank <= in_rank;
       meta_q[0].count <= in_count;
+      meta_q[0].points <= input_points;
+      meta_q[0].kbest <= in_row.kbest;
       meta_q[0].absent <= input_absent;
       for (int unsigned stage = 1; stage < STAGES; stage++) begin
         meta_q[stage] <= meta_q[stage-1];
@@ -102,19 +129,17 @@ module aly_kb_expand
 
   // carry survivors and operands
   always_ff @(posedge clk) begin
-    if (run && |in_lane_valid) begin
-      points_q[0] <= input_points;
-      diag_q[0]   <= in_work.rs_diag[NUM_LAYERS-1-LEVEL/2];
+    if (|operand_load) begin
+      diag_q[0] <= in_row.diag;
     end
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (run && in_lane_valid[lane]) begin
-        survivor_q[0][lane] <= in_entry[lane];
+        survivor_q[0][lane] <= survivor_carry(in_entry[lane]);
       end
     end
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
-      if (run && |meta_q[stage-1].lane_valid) begin
-        points_q[stage] <= points_q[stage-1];
-        diag_q[stage]   <= diag_q[stage-1];
+      if (stage_present[stage-1]) begin
+        diag_q[stage] <= diag_q[stage-1];
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (run && meta_q[stage-1].lane_valid[lane]) begin
@@ -127,8 +152,8 @@ module aly_kb_expand
   // form the interference products
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (run && in_lane_valid[lane] && !input_absent) begin
-        terms_q[lane] <= level_terms(in_work, in_entry[lane].sym, LEVEL, NUM_LAYERS);
+      if (operand_load[lane]) begin
+        terms_q[lane] <= row_terms(in_row, in_entry[lane].sym, LEVEL, NUM_LAYERS);
       end
     end
   end
@@ -175,7 +200,7 @@ module aly_kb_expand
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (lane_go[3][lane]) begin
         nearest_q[4][lane] <= nearest_point(
-            points_q[3], above_neg_q[lane], above_zero_q[lane], above_pos_q[lane]
+            meta_q[3].points, above_neg_q[lane], above_zero_q[lane], above_pos_q[lane]
         );
         resid_q[4][lane] <= resid_q[3][lane];
       end
@@ -204,7 +229,7 @@ module aly_kb_expand
         start.up_next = step_t'(nearest_q[5][lane]) + step_t'(2);
         start.down_next = step_t'(nearest_q[5][lane]) - step_t'(2);
         start.up_first = first_resid_q[5][lane] > 0;
-        found = zigzag_step(start, points_q[5], symbol, next);
+        found = zigzag_step(start, meta_q[5].points, symbol, next);
         second_valid_q[6][lane] <= found;
         second_symbol_q[6][lane] <= symbol;
         zigzag_q[6][lane] <= next;
@@ -245,32 +270,28 @@ module aly_kb_expand
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       dist_t parent_distance;
-      parent_distance = survivor_q[7][lane].distance;
+      parent_distance = survivor_q[7][lane][DIST_W-1:0];
       if (run && meta_q[7].lane_valid[lane]) begin
-        out_parent[lane].distance <= parent_distance;
-        out_parent[lane].sym <= survivor_q[7][lane].sym;
+        out_path[lane].distance <= parent_distance;
+        out_path[lane].sym <= carry_sym(survivor_q[7][lane]);
         if (meta_q[7].absent) begin
-          out_parent[lane].resid <= '0;
-          out_parent[lane].first <= '{valid: 1'b1, distance: parent_distance, symbol: '0};
-          out_parent[lane].second <= '0;
-          out_parent[lane].zigzag <= '{
-              up_next: step_t'(2),
-              down_next: -step_t'(2),
-              up_first: 1'b0
-          };
+          out_path[lane].resid <= '0;
+          out_child[lane].first <= '{valid: 1'b1, distance: parent_distance, symbol: '0};
+          out_child[lane].second <= '0;
+          out_child[lane].zigzag <= '{up_next: step_t'(2), down_next: -step_t'(2), up_first: 1'b0};
         end else begin
-          out_parent[lane].resid <= resid_q[7][lane];
-          out_parent[lane].first.valid <= 1'b1;
-          out_parent[lane].first.distance <= dist_add(
+          out_path[lane].resid <= resid_q[7][lane];
+          out_child[lane].first.valid <= 1'b1;
+          out_child[lane].first.distance <= dist_add(
               parent_distance, square_to_dist(first_big_q[lane], first_square_q[lane])
           );
-          out_parent[lane].first.symbol <= nearest_q[7][lane];
-          out_parent[lane].second.valid <= second_valid_q[7][lane];
-          out_parent[lane].second.distance <= dist_add(
+          out_child[lane].first.symbol <= nearest_q[7][lane];
+          out_child[lane].second.valid <= second_valid_q[7][lane];
+          out_child[lane].second.distance <= dist_add(
               parent_distance, square_to_dist(second_big_q[lane], second_square_q[lane])
           );
-          out_parent[lane].second.symbol <= second_symbol_q[7][lane];
-          out_parent[lane].zigzag <= zigzag_q[7][lane];
+          out_child[lane].second.symbol <= second_symbol_q[7][lane];
+          out_child[lane].zigzag <= zigzag_q[7][lane];
         end
       end
     end
@@ -282,5 +303,8 @@ module aly_kb_expand
   assign out_buffer = meta_q[STAGES-1].buffer;
   assign out_rank = meta_q[STAGES-1].rank;
   assign out_count = meta_q[STAGES-1].count;
+  assign out_points = meta_q[STAGES-1].points;
+  assign out_kbest = meta_q[STAGES-1].kbest;
+  assign out_diag = diag_q[STAGES-1];
 
 endmodule

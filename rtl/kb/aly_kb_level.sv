@@ -7,17 +7,24 @@ module aly_kb_level
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
     parameter int unsigned LEVEL = 0,
     parameter int unsigned PARENTS = K_MAX,
-    parameter int unsigned LOAD_BUFFERS = BUFFERS
+    parameter int unsigned LEVEL_STORES = STORES,
+    parameter bit EARLY_RESERVE = 1'b1,
+    localparam int unsigned ROW_BITS = row_width(LEVEL)
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     run,
     input  slot_t                    phase,
+    input  logic                     row_write,
+    input  vector_id_t               row_write_id,
+    input  logic         [ROW_BITS-1:0] row_write_data,
     input  logic                     up_reserve_valid,
     input  slot_t                    up_reserve_slot,
     input  logic                     up_forward_valid,
     input  slot_t                    up_forward_slot,
-    input  kb_work_t                 up_forward_work,
+    input  vector_id_t               up_forward_id,
+    input  logic                     up_read_valid,
+    input  vector_id_t               up_read_id,
     input  logic         [      1:0] up_lane_valid,
     input  logic                     up_done,
     input  slot_t                    up_slot,
@@ -28,7 +35,9 @@ module aly_kb_level
     input  logic         [SLOTS-1:0] down_slot_free,
     output logic                     down_forward_valid,
     output slot_t                    down_forward_slot,
-    output kb_work_t                 down_forward_work,
+    output vector_id_t               down_forward_id,
+    output logic                     down_read_valid,
+    output vector_id_t               down_read_id,
     output logic         [      1:0] down_lane_valid,
     output logic                     down_done,
     output slot_t                    down_slot,
@@ -38,54 +47,104 @@ module aly_kb_level
     output logic                     busy
 );
 
-  localparam int unsigned POSITION = NUM_LAYERS - 1 - LEVEL / 2;
   localparam int unsigned LANES = 2;
-  localparam int unsigned OCCUPANCY_W = $clog2(LOAD_BUFFERS + 1);
-  localparam int unsigned LOCAL_BUFFER_W = $clog2(LOAD_BUFFERS);
+  localparam int unsigned OCCUPANCY_W = $clog2(LEVEL_STORES + 2);
+  localparam int unsigned STORE_W = $clog2(LEVEL_STORES);
   localparam int unsigned PARENT_W = (PARENTS > 1) ? $clog2(PARENTS) : 1;
+  localparam int unsigned PAIRS = (PARENTS + 1) / 2;
+  localparam int unsigned PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 0;
+  localparam int unsigned WORD_LANES = (PARENTS > 1) ? 2 : 1;
+  localparam int unsigned PATH_W = path_width(LEVEL);
+  localparam int unsigned WORD_W = WORD_LANES * PATH_W;
+  localparam int unsigned PATH_ADDR_W = SLOT_W + STORE_W + PAIR_W;
+  localparam int unsigned PATH_DEPTH = 1 << PATH_ADDR_W;
+  // a selection with at most this many survivors left ends before new parents arrive
+  localparam int unsigned EARLY_LEFT = 4;
 
-  typedef logic [LOCAL_BUFFER_W-1:0] local_buffer_t;
+  typedef logic [STORE_W-1:0] store_t;
   typedef logic [PARENT_W-1:0] parent_t;
+  typedef logic [PATH_W-1:0] path_word_t;
+  typedef logic [PATH_ADDR_W-1:0] path_addr_t;
 
-  function automatic local_buffer_t next_buffer(local_buffer_t buffer);
-    return (buffer == local_buffer_t'(LOAD_BUFFERS - 1)) ? '0 : buffer + 1'b1;
+  // what the launch needs of a loaded vector
+  typedef struct packed {
+    vector_id_t id;
+    count_t parents;
+    row_t diag;
+    logic [4:0] points;
+    kbest_e kbest;
+  } store_info_t;
+
+  function automatic store_t next_store(store_t store);
+    return (store == store_t'(LEVEL_STORES - 1)) ? '0 : store + 1'b1;
   endfunction
 
-  // Keep the buffers and the selection state in packed arrays, and read a
-  // row once before picking fields from it. Yosys turns unpacked arrays into
-  // memories and builds a full-row multiplexer for every indexed field, which
-  // on the full-size engine needs more memory than the CI machine has.
+  // RAM word of a parent pair: slot, store, then rank / 2
+  function automatic path_addr_t path_addr(slot_t slot, store_t store, rank_t rank);
+    return path_addr_t'((((32'(slot) << STORE_W) | 32'(store)) << PAIR_W) | (32'(rank) >> 1));
+  endfunction
 
-  // parent buffers per slot
-  kb_work_t [SLOTS-1:0][LOAD_BUFFERS-1:0] work_q;
-  kb_parent_t [SLOTS-1:0][LOAD_BUFFERS-1:0][PARENTS-1:0] load_q;
-  logic [SLOTS-1:0][LOAD_BUFFERS-1:0][PARENTS-1:0] load_valid_q;
-  logic [LOAD_BUFFERS-1:0] complete_q[SLOTS];
-  count_t [SLOTS-1:0][LOAD_BUFFERS-1:0] parents_q;
-  local_buffer_t fill_ptr_q[SLOTS];
-  local_buffer_t select_ptr_q[SLOTS];
+  function automatic kb_path_t path_unpack(logic [WORD_W-1:0] word, logic odd);
+    path_word_t half;
+    half = (WORD_LANES > 1 && odd) ? word[WORD_W-1-:PATH_W] : word[PATH_W-1:0];
+    return kb_path_t'($bits(kb_path_t)'(half));
+  endfunction
+
+  // Parents are kept in place: the selection reads the store that the
+  // expansion filled. Fields the top-two tree does not read are in RAM.
+  kb_select_t [SLOTS-1:0][LEVEL_STORES-1:0][PARENTS-1:0] child_q;
+  logic [SLOTS-1:0][LEVEL_STORES-1:0][PARENTS-1:0] loaded_q;
+  logic [LEVEL_STORES-1:0] complete_q[SLOTS];
+  store_info_t [SLOTS-1:0][LEVEL_STORES-1:0] info_q;
+  store_t fill_ptr_q[SLOTS];
+  store_t select_ptr_q[SLOTS];
   logic [OCCUPANCY_W-1:0] occupancy_q[SLOTS];
 
   // selection state per slot
-  kb_parent_t [SLOTS-1:0][PARENTS-1:0] select_q;
   logic [SLOTS-1:0] active_q;
+  store_t active_store_q[SLOTS];
+  vector_id_t active_id_q[SLOTS];
   count_t target_q[SLOTS];
   count_t emitted_q[SLOTS];
   row_t diag_q[SLOTS];
   logic [4:0] points_q[SLOTS];
 
+  // read this level's row one cycle ahead of the survivors
+  logic [ROW_BITS-1:0] row_read;
+  kb_row_t in_row;
+
+  aly_ram_1r1w #(
+      .DEPTH(VECTOR_IDS),
+      .WIDTH(ROW_BITS)
+  ) u_row_ram (
+      .clk         (clk),
+      .write_enable(row_write),
+      .write_addr  (row_write_id),
+      .write_data  (row_write_data),
+      .read_enable (up_read_valid),
+      .read_addr   (up_read_id),
+      .read_data   (row_read)
+  );
+
+  assign in_row = kb_row_t'($bits(kb_row_t)'(row_read));
+
   // expand incoming survivors
   logic [LANES-1:0] expand_lane_valid;
   logic expand_done;
   slot_t expand_slot;
-  buffer_t expand_buffer;
+  store_t expand_store;
   rank_t expand_rank;
   count_t expand_count;
-  kb_parent_t [LANES-1:0] expand_parent;
+  logic [4:0] expand_points;
+  row_t expand_diag;
+  kbest_e expand_kbest;
+  kb_select_t [LANES-1:0] expand_child;
+  kb_path_t [LANES-1:0] expand_path;
 
   aly_kb_expand #(
       .NUM_LAYERS(NUM_LAYERS),
-      .LEVEL     (LEVEL)
+      .LEVEL     (LEVEL),
+      .STORE_W   (STORE_W)
   ) u_expand (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -93,179 +152,147 @@ module aly_kb_level
       .in_lane_valid (up_lane_valid),
       .in_done       (up_done),
       .in_slot       (up_slot),
-      .in_buffer     (buffer_t'(fill_ptr_q[up_slot])),
+      .in_buffer     (fill_ptr_q[up_slot]),
       .in_rank       (up_rank),
       .in_count      (up_count),
       .in_entry      (up_entry),
-      .in_work       (work_q[up_slot][fill_ptr_q[up_slot]]),
+      .in_row        (in_row),
       .out_lane_valid(expand_lane_valid),
       .out_done      (expand_done),
       .out_slot      (expand_slot),
-      .out_buffer    (expand_buffer),
+      .out_buffer    (expand_store),
       .out_rank      (expand_rank),
       .out_count     (expand_count),
-      .out_parent    (expand_parent)
+      .out_points    (expand_points),
+      .out_diag      (expand_diag),
+      .out_kbest     (expand_kbest),
+      .out_child     (expand_child),
+      .out_path      (expand_path)
   );
-
-  function automatic int unsigned entry_index(int unsigned lane);
-    return 32'(expand_rank) + lane;
-  endfunction
-
-  function automatic parent_t parent_index(rank_t rank);
-    return parent_t'(rank);
-  endfunction
 
   // launch a slot one cycle ahead of its turn
   slot_t launch_slot;
-  local_buffer_t launch_buffer;
+  store_t launch_store;
   logic launch;
   count_t launch_target;
   logic [8:0] launch_children;
-  kb_work_t launch_work;
-  kb_parent_t [PARENTS-1:0] launch_load;
-  logic [PARENTS-1:0] launch_load_valid;
+  store_info_t launch_info;
 
   assign launch_slot = (phase == slot_t'(SLOTS - 1)) ? '0 : phase + 1'b1;
-  assign launch_buffer = select_ptr_q[launch_slot];
-  assign launch = run && !active_q[launch_slot] && complete_q[launch_slot][launch_buffer]
+  assign launch_store = select_ptr_q[launch_slot];
+  assign launch_info = info_q[launch_slot][launch_store];
+  assign launch = run && !active_q[launch_slot] && complete_q[launch_slot][launch_store]
       && down_slot_free[launch_slot];
-  assign launch_work = work_q[launch_slot][launch_buffer];
-  assign launch_load = load_q[launch_slot][launch_buffer];
-  assign launch_load_valid = load_valid_q[launch_slot][launch_buffer];
-  assign launch_children = 9'(parents_q[launch_slot][launch_buffer]) * 9'(level_points(
-      launch_work, LEVEL, NUM_LAYERS
-  ));
+  assign launch_children = 9'(launch_info.parents) * 9'(launch_info.points);
   assign launch_target = (launch_children < 9'(kbest_size(
-      launch_work.kbest
+      launch_info.kbest
   ))) ? count_t'(launch_children) : count_t'(kbest_size(
-      launch_work.kbest
+      launch_info.kbest
   ));
-
-  // decode reservations and releases
-  logic [SLOTS-1:0] reserve;
-  logic [SLOTS-1:0] release_buffer;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      reserve[slot] = up_reserve_valid && up_reserve_slot == slot_t'(slot);
-      release_buffer[slot] = launch && launch_slot == slot_t'(slot);
-    end
-  end
-
-  // track buffer occupancy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        fill_ptr_q[slot]   <= local_buffer_t'(LOAD_BUFFERS - 1);
-        select_ptr_q[slot] <= '0;
-        occupancy_q[slot]  <= '0;
-        complete_q[slot]   <= '0;
-        for (int unsigned buffer = 0; buffer < LOAD_BUFFERS; buffer++) begin
-          load_valid_q[slot][buffer] <= '0;
-        end
-      end
-    end else if (run) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (reserve[slot] != release_buffer[slot]) begin
-          occupancy_q[slot] <= reserve[slot] ? occupancy_q[slot] + 1'b1 : occupancy_q[slot] - 1'b1;
-        end
-        if (up_forward_valid && up_forward_slot == slot_t'(slot)) begin
-          fill_ptr_q[slot] <= next_buffer(fill_ptr_q[slot]);
-        end
-        if (release_buffer[slot]) begin
-          select_ptr_q[slot] <= next_buffer(select_ptr_q[slot]);
-        end
-        for (int unsigned buffer = 0; buffer < LOAD_BUFFERS; buffer++) begin
-          if (up_forward_valid && up_forward_slot == slot_t'(slot) && next_buffer(
-                  fill_ptr_q[slot]
-              ) == local_buffer_t'(buffer)) begin
-            load_valid_q[slot][buffer] <= '0;
-          end
-          if (release_buffer[slot] && launch_buffer == local_buffer_t'(buffer)) begin
-            complete_q[slot][buffer] <= 1'b0;
-          end
-          if (expand_slot == slot_t'(slot) && expand_buffer == buffer_t'(buffer)) begin
-            for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-              for (int unsigned lane = 0; lane < LANES; lane++) begin
-                if (expand_lane_valid[lane] && entry_index(lane) == parent) begin
-                  load_valid_q[slot][buffer][parent] <= 1'b1;
-                end
-              end
-            end
-            if (expand_done) begin
-              complete_q[slot][buffer] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // store vectors and parents
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned buffer = 0; buffer < LOAD_BUFFERS; buffer++) begin
-        logic hit;
-        hit = run && expand_slot == slot_t'(slot) && expand_buffer == buffer_t'(buffer);
-        if (run && up_forward_valid && up_forward_slot == slot_t'(slot) && next_buffer(
-                fill_ptr_q[slot]
-            ) == local_buffer_t'(buffer)) begin
-          work_q[slot][buffer] <= up_forward_work;
-        end
-        if (hit && expand_done) begin
-          parents_q[slot][buffer] <= expand_count;
-        end
-        for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-          for (int unsigned lane = 0; lane < LANES; lane++) begin
-            if (hit && expand_lane_valid[lane] && entry_index(lane) == parent) begin
-              load_q[slot][buffer][parent] <= expand_parent[lane];
-            end
-          end
-        end
-      end
-    end
-  end
 
   // pick the top two of the slot in turn
   kb_pair_t [K_MAX-1:0] leaf;
+  logic final_valid;
+  slot_t final_slot;
+  rank_t final_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // level 0 has one parent and reads its path through one RAM
+  rank_t final_second;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic merge_valid;
   slot_t merge_slot;
   kb_pair_t merge_pair;
-  kb_parent_t [PARENTS-1:0] turn_select;
+  kb_select_t [PARENTS-1:0] turn_child;
+  logic [PARENTS-1:0] turn_loaded;
 
-  assign turn_select = select_q[phase];
+  assign turn_child  = child_q[phase][active_store_q[phase]];
+  assign turn_loaded = loaded_q[phase][active_store_q[phase]];
 
   always_comb begin
     leaf = '0;
     for (int unsigned parent = 0; parent < PARENTS; parent++) begin
       leaf[parent].first = '{
-          valid: turn_select[parent].first.valid,
-          distance: turn_select[parent].first.distance,
+          valid: turn_loaded[parent] && turn_child[parent].first.valid,
+          distance: turn_child[parent].first.distance,
           parent: rank_t'(parent),
           second: 1'b0,
-          symbol: turn_select[parent].first.symbol
+          symbol: turn_child[parent].first.symbol
       };
       leaf[parent].second = '{
-          valid: turn_select[parent].second.valid,
-          distance: turn_select[parent].second.distance,
+          valid: turn_loaded[parent] && turn_child[parent].second.valid,
+          distance: turn_child[parent].second.distance,
           parent: rank_t'(parent),
           second: 1'b1,
-          symbol: turn_select[parent].second.symbol
+          symbol: turn_child[parent].second.symbol
       };
     end
   end
 
   aly_kb_merge u_merge (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .run      (run),
-      .in_valid (active_q[phase]),
-      .in_slot  (phase),
-      .in_leaf  (leaf),
-      .out_valid(merge_valid),
-      .out_slot (merge_slot),
-      .out_pair (merge_pair)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .run        (run),
+      .in_valid   (active_q[phase]),
+      .in_slot    (phase),
+      .in_leaf    (leaf),
+      .final_valid(final_valid),
+      .final_slot (final_slot),
+      .final_first(final_first),
+      .final_second(final_second),
+      .out_valid  (merge_valid),
+      .out_slot   (merge_slot),
+      .out_pair   (merge_pair)
   );
+
+  // read the winners' paths while the tree result registers
+  logic path_write;
+  path_addr_t path_write_addr;
+  logic [WORD_W-1:0] path_write_word;
+  logic path_read;
+  logic [WORD_W-1:0] first_word;
+  logic [WORD_W-1:0] second_word;
+
+  assign path_write = run && expand_lane_valid[0];
+  assign path_write_addr = path_addr(expand_slot, expand_store, expand_rank);
+  assign path_read = run && final_valid;
+
+  always_comb begin
+    path_write_word = '0;
+    for (int unsigned lane = 0; lane < WORD_LANES; lane++) begin
+      path_write_word[lane*PATH_W+:PATH_W] = path_word_t'(expand_path[lane]);
+    end
+  end
+
+  aly_ram_1r1w #(
+      .DEPTH(PATH_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_first_path_ram (
+      .clk         (clk),
+      .write_enable(path_write),
+      .write_addr  (path_write_addr),
+      .write_data  (path_write_word),
+      .read_enable (path_read),
+      .read_addr   (path_addr(final_slot, active_store_q[final_slot], final_first)),
+      .read_data   (first_word)
+  );
+
+  // One parent per store leaves nothing for a second copy to serve.
+  if (PARENTS > 1) begin : g_second_path
+    aly_ram_1r1w #(
+        .DEPTH(PATH_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_second_path_ram (
+        .clk         (clk),
+        .write_enable(path_write),
+        .write_addr  (path_write_addr),
+        .write_data  (path_write_word),
+        .read_enable (path_read),
+        .read_addr   (path_addr(final_slot, active_store_q[final_slot], final_second)),
+        .read_data   (second_word)
+    );
+  end else begin : g_one_path
+    assign second_word = first_word;
+  end
 
   // count this turn's survivors
   logic take_first;
@@ -274,9 +301,13 @@ module aly_kb_level
   count_t emitted_next;
   logic round_final;
   logic same_parent;
-  kb_parent_t first_parent;
-  kb_parent_t second_parent;
+  store_t merge_store;
+  kb_select_t first_parent;
+  kb_select_t second_parent;
+  kb_path_t first_path;
+  kb_path_t second_path;
 
+  assign merge_store = active_store_q[merge_slot];
   assign emitted = emitted_q[merge_slot];
   assign take_first = merge_valid && merge_pair.first.valid;
   assign take_second = take_first && merge_pair.second.valid
@@ -284,8 +315,10 @@ module aly_kb_level
   assign emitted_next = emitted + count_t'(take_first) + count_t'(take_second);
   assign round_final = !take_second || emitted_next >= target_q[merge_slot];
   assign same_parent = merge_pair.second.parent == merge_pair.first.parent;
-  assign first_parent = select_q[merge_slot][parent_index(merge_pair.first.parent)];
-  assign second_parent = select_q[merge_slot][parent_index(merge_pair.second.parent)];
+  assign first_parent = child_q[merge_slot][merge_store][parent_t'(merge_pair.first.parent)];
+  assign second_parent = child_q[merge_slot][merge_store][parent_t'(merge_pair.second.parent)];
+  assign first_path = path_unpack(first_word, merge_pair.first.parent[0]);
+  assign second_path = path_unpack(second_word, merge_pair.second.parent[0]);
 
   // step the parents that gave survivors
   typedef struct packed {
@@ -307,58 +340,115 @@ module aly_kb_level
     second_zigzag = second_parent.zigzag;
     unit[0].valid = zigzag_step(first_parent.zigzag, points_q[merge_slot], symbol, middle);
     unit[0].symbol = symbol;
-    unit[0].distance = first_parent.distance;
-    unit[0].resid = child_resid(first_parent.resid, diag_q[merge_slot], symbol);
+    unit[0].distance = first_path.distance;
+    unit[0].resid = child_resid(first_path.resid, diag_q[merge_slot], symbol);
     first_zigzag = middle;
     if (same_parent) begin
       unit[1].valid = zigzag_step(middle, points_q[merge_slot], symbol, first_zigzag);
       unit[1].valid = unit[1].valid && unit[0].valid;
-      unit[1].distance = first_parent.distance;
-      unit[1].resid = child_resid(first_parent.resid, diag_q[merge_slot], symbol);
+      unit[1].distance = first_path.distance;
+      unit[1].resid = child_resid(first_path.resid, diag_q[merge_slot], symbol);
     end else begin
       unit[1].valid =
           zigzag_step(second_parent.zigzag, points_q[merge_slot], symbol, second_zigzag);
-      unit[1].distance = second_parent.distance;
-      unit[1].resid = child_resid(second_parent.resid, diag_q[merge_slot], symbol);
+      unit[1].distance = second_path.distance;
+      unit[1].resid = child_resid(second_path.resid, diag_q[merge_slot], symbol);
     end
     unit[1].symbol = symbol;
   end
 
-  // emit survivors and close finished slots
+  // decode reservations, fills and releases
+  logic [SLOTS-1:0] reserve;
+  logic [SLOTS-1:0] finish;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      reserve[slot] = up_reserve_valid && up_reserve_slot == slot_t'(slot);
+      finish[slot]  = run && merge_valid && round_final && merge_slot == slot_t'(slot);
+    end
+  end
+
+  // track stores, launches and finished selections
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= '0;
       down_forward_valid <= 1'b0;
       down_lane_valid <= '0;
       down_done <= 1'b0;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        fill_ptr_q[slot]   <= store_t'(LEVEL_STORES - 1);
+        select_ptr_q[slot] <= '0;
+        occupancy_q[slot]  <= '0;
+        complete_q[slot]   <= '0;
+        for (int unsigned store = 0; store < LEVEL_STORES; store++) begin
+          loaded_q[slot][store] <= '0;
+        end
+      end
     end else if (run) begin
-      if (launch) begin
-        active_q[launch_slot] <= 1'b1;
-      end
-      if (merge_valid && round_final) begin
-        active_q[merge_slot] <= 1'b0;
-      end
       down_forward_valid <= launch;
       down_lane_valid <= {take_second, take_first};
       down_done <= merge_valid && round_final;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (reserve[slot] != finish[slot]) begin
+          occupancy_q[slot] <= reserve[slot] ? occupancy_q[slot] + 1'b1 : occupancy_q[slot] - 1'b1;
+        end
+        if (up_forward_valid && up_forward_slot == slot_t'(slot)) begin
+          fill_ptr_q[slot] <= next_store(fill_ptr_q[slot]);
+        end
+        if (launch && launch_slot == slot_t'(slot)) begin
+          active_q[slot] <= 1'b1;
+          select_ptr_q[slot] <= next_store(select_ptr_q[slot]);
+        end
+        if (finish[slot]) begin
+          active_q[slot] <= 1'b0;
+        end
+        for (int unsigned store = 0; store < LEVEL_STORES; store++) begin
+          if (finish[slot] && active_store_q[slot] == store_t'(store)) begin
+            complete_q[slot][store] <= 1'b0;
+            loaded_q[slot][store]   <= '0;
+          end
+          if (expand_slot == slot_t'(slot) && expand_store == store_t'(store)) begin
+            for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+              for (int unsigned lane = 0; lane < LANES; lane++) begin
+                if (expand_lane_valid[lane] && 32'(expand_rank) + lane == parent) begin
+                  loaded_q[slot][store][parent] <= 1'b1;
+                end
+              end
+            end
+            if (expand_done) begin
+              complete_q[slot][store] <= 1'b1;
+            end
+          end
+        end
+      end
     end
   end
 
+  // load the selection state on launch
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (launch && launch_slot == slot_t'(slot)) begin
+        active_store_q[slot] <= launch_store;
+        active_id_q[slot] <= launch_info.id;
         target_q[slot] <= launch_target;
         emitted_q[slot] <= '0;
-        diag_q[slot] <= launch_work.rs_diag[POSITION];
-        points_q[slot] <= level_points(launch_work, LEVEL, NUM_LAYERS);
+        diag_q[slot] <= launch_info.diag;
+        points_q[slot] <= launch_info.points;
       end
       if (run && merge_valid && !round_final && merge_slot == slot_t'(slot)) begin
         emitted_q[slot] <= emitted_next;
       end
     end
+  end
+
+  // emit survivors
+  assign down_read_valid = run && take_first;
+  assign down_read_id = active_id_q[merge_slot];
+
+  always_ff @(posedge clk) begin
     if (launch) begin
       down_forward_slot <= launch_slot;
-      down_forward_work <= launch_work;
+      down_forward_id <= launch_info.id;
     end
     if (run && merge_valid) begin
       down_slot  <= merge_slot;
@@ -367,17 +457,17 @@ module aly_kb_level
     end
     if (run && take_first) begin
       down_entry[0].distance <= merge_pair.first.distance;
-      down_entry[0].sym <= first_parent.sym;
+      down_entry[0].sym <= first_path.sym;
       down_entry[0].sym[LEVEL] <= merge_pair.first.symbol;
     end
     if (run && take_second) begin
       down_entry[1].distance <= merge_pair.second.distance;
-      down_entry[1].sym <= second_parent.sym;
+      down_entry[1].sym <= second_path.sym;
       down_entry[1].sym[LEVEL] <= merge_pair.second.symbol;
     end
   end
 
-  // square the new residuals
+  // square the new residuals; a level of an absent layer skips the arithmetic
   logic update_q[2];
   slot_t update_slot_q[2];
   logic update_same_q[2];
@@ -392,16 +482,21 @@ module aly_kb_level
   logic [LANES-1:0] unit_big_q;
   square_t [LANES-1:0] unit_square_q;
   logic update;
+  logic update_present;
+  logic [1:0] update_absent_q;
 
   assign update = merge_valid && !round_final;
+  assign update_present = run && update && points_q[merge_slot] != 5'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_q[0] <= 1'b0;
       update_q[1] <= 1'b0;
+      update_absent_q <= '0;
     end else if (run) begin
       update_q[0] <= update;
       update_q[1] <= update_q[0];
+      update_absent_q <= {update_absent_q[0], update && points_q[merge_slot] == 5'd1};
     end
   end
 
@@ -413,6 +508,8 @@ module aly_kb_level
       update_second_q[0] <= merge_pair.second.parent;
       update_first_zigzag_q[0] <= first_zigzag;
       update_second_zigzag_q[0] <= second_zigzag;
+    end
+    if (update_present) begin
       unit_q <= unit;
     end
     if (run && update_q[0]) begin
@@ -422,6 +519,8 @@ module aly_kb_level
       update_second_q[1] <= update_second_q[0];
       update_first_zigzag_q[1] <= update_first_zigzag_q[0];
       update_second_zigzag_q[1] <= update_second_zigzag_q[0];
+    end
+    if (run && update_q[0] && !update_absent_q[0]) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         logic [MAG_W:0] magnitude;
         magnitude = resid_magnitude(unit_q[lane].resid);
@@ -434,12 +533,14 @@ module aly_kb_level
     end
   end
 
-  // load on launch, refill after each turn
+  // Store parents from the expansion and refill the ones that gave
+  // survivors. Both never hit one store at once, because a store is
+  // written only while it is not selecting.
   kb_child_t [LANES-1:0] new_child;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      new_child[lane].valid = unit_valid_q[lane];
+      new_child[lane].valid = unit_valid_q[lane] && !update_absent_q[1];
       new_child[lane].symbol = unit_symbol_q[lane];
       new_child[lane].distance =
           dist_add(unit_distance_q[lane], square_to_dist(unit_big_q[lane], unit_square_q[lane]));
@@ -448,39 +549,60 @@ module aly_kb_level
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+      for (int unsigned store = 0; store < LEVEL_STORES; store++) begin
+        logic hit;
         logic here;
-        here = run && update_q[1] && update_slot_q[1] == slot_t'(slot);
-        if (launch && launch_slot == slot_t'(slot)) begin
-          select_q[slot][parent] <= launch_load[parent];
-          select_q[slot][parent].first.valid <= launch_load_valid[parent]
-              && launch_load[parent].first.valid;
-          select_q[slot][parent].second.valid <= launch_load_valid[parent]
-              && launch_load[parent].second.valid;
-        end else if (here && update_first_q[1] == rank_t'(parent)) begin
-          if (update_same_q[1]) begin
-            select_q[slot][parent].first  <= new_child[0];
-            select_q[slot][parent].second <= new_child[1];
-          end else begin
-            select_q[slot][parent].first  <= select_q[slot][parent].second;
-            select_q[slot][parent].second <= new_child[0];
+        hit = run && expand_slot == slot_t'(slot) && expand_store == store_t'(store);
+        here = run && update_q[1] && update_slot_q[1] == slot_t'(slot)
+            && active_store_q[slot] == store_t'(store);
+        if (run && up_forward_valid && up_forward_slot == slot_t'(slot)
+            && next_store(fill_ptr_q[slot]) == store_t'(store)) begin
+          info_q[slot][store].id <= up_forward_id;
+        end
+        if (hit && expand_done) begin
+          info_q[slot][store].parents <= expand_count;
+          info_q[slot][store].diag <= expand_diag;
+          info_q[slot][store].points <= expand_points;
+          info_q[slot][store].kbest <= expand_kbest;
+        end
+        for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            if (hit && expand_lane_valid[lane] && 32'(expand_rank) + lane == parent) begin
+              child_q[slot][store][parent] <= expand_child[lane];
+            end
           end
-          select_q[slot][parent].zigzag <= update_first_zigzag_q[1];
-        end else if (here && !update_same_q[1] && update_second_q[1] == rank_t'(parent)) begin
-          select_q[slot][parent].first  <= select_q[slot][parent].second;
-          select_q[slot][parent].second <= new_child[1];
-          select_q[slot][parent].zigzag <= update_second_zigzag_q[1];
+          if (here && update_first_q[1] == rank_t'(parent)) begin
+            if (update_same_q[1]) begin
+              child_q[slot][store][parent].first  <= new_child[0];
+              child_q[slot][store][parent].second <= new_child[1];
+            end else begin
+              child_q[slot][store][parent].first  <= child_q[slot][store][parent].second;
+              child_q[slot][store][parent].second <= new_child[0];
+            end
+            child_q[slot][store][parent].zigzag <= update_first_zigzag_q[1];
+          end else if (here && !update_same_q[1] && update_second_q[1] == rank_t'(parent)) begin
+            child_q[slot][store][parent].first  <= child_q[slot][store][parent].second;
+            child_q[slot][store][parent].second <= new_child[1];
+            child_q[slot][store][parent].zigzag <= update_second_zigzag_q[1];
+          end
         end
       end
     end
   end
 
-  // A buffer released by a launch can be reserved in the same cycle, because
-  // the upstream level launches the same slot on the same phase.
+  // A store can be reserved while its selection still runs, provided that
+  // selection ends before the first new parent leaves the expansion. The
+  // upstream level launches the same slot on the same phase, so two turns
+  // or fewer are left exactly when four or fewer survivors are.
+  logic [SLOTS-1:0] ending;
+
   always_comb begin
     busy = |active_q;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      up_slot_free[slot] = occupancy_q[slot] != OCCUPANCY_W'(LOAD_BUFFERS) || (launch && launch_slot == slot_t'(slot));
+      ending[slot] = (active_q[slot] && 32'(target_q[slot]) <= 32'(emitted_q[slot]) + EARLY_LEFT)
+          || (launch && launch_slot == slot_t'(slot) && 32'(launch_target) <= EARLY_LEFT);
+      up_slot_free[slot] = occupancy_q[slot] < OCCUPANCY_W'(LEVEL_STORES)
+          || (EARLY_RESERVE && occupancy_q[slot] == OCCUPANCY_W'(LEVEL_STORES) && ending[slot]);
       busy = busy || occupancy_q[slot] != '0;
     end
   end

@@ -10,6 +10,10 @@ module aly_kb_merge
     input  logic                 in_valid,
     input  slot_t                in_slot,
     input  kb_pair_t [K_MAX-1:0] in_leaf,
+    output logic                 final_valid,
+    output slot_t                final_slot,
+    output rank_t                final_first,
+    output rank_t                final_second,
     output logic                 out_valid,
     output slot_t                out_slot,
     output kb_pair_t             out_pair
@@ -43,6 +47,12 @@ module aly_kb_merge
     high = pair_merge(group_q[2], group_q[3]);
     final_best = pair_merge(low, high);
   end
+
+  // the winners a cycle early, to address the parent RAMs
+  assign final_valid = valid_q;
+  assign final_slot  = slot_q;
+  assign final_first = final_best.first.parent;
+  assign final_second = final_best.second.parent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,8 +7,8 @@ package aly_kb_pkg;
   // interleave depth of a level stage, equal to its selection loop length
   localparam int unsigned SLOTS = 5;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned BUFFERS = 2;
-  localparam int unsigned BUFFERS_MAX = 3;
+  localparam int unsigned STORES = 2;
+  localparam int unsigned STORES_FIRST = 4;
   localparam int unsigned BUFFER_W = 2;
   localparam int unsigned RANK_W = $clog2(K_MAX);
   localparam int unsigned COUNT_W = $clog2(K_MAX + 1);
@@ -27,7 +27,13 @@ package aly_kb_pkg;
 
   localparam dist_t DIST_SAT = '1;
 
+  // vectors in flight per engine; each keeps a row per level and a list head
+  localparam int unsigned VECTOR_IDS = 128;
+  localparam int unsigned VECTOR_ID_W = $clog2(VECTOR_IDS);
+  localparam int unsigned UPPER_MAX = LAYERS_MAX - 1;
+
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [VECTOR_ID_W-1:0] vector_id_t;
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -57,6 +63,25 @@ package aly_kb_pkg;
     dist_t seed_distance;
   } kb_work_t;
 
+  // One level's share of a vector. off[k] is S(p, p + 1 + k), and the
+  // entries a level does not use sit on top, so a RAM stores the low bits.
+  typedef struct packed {
+    row_cplx_t [UPPER_MAX-1:0] off;
+    row_t diag;
+    tri_t y;
+    logic [4:0] points;
+    kbest_e kbest;
+  } kb_row_t;
+
+  // what the list stage needs of a vector
+  typedef struct packed {
+    ctx_t ctx;
+    layer_count_t layers;
+    logic seed_valid;
+    pam_t [LEVELS_MAX-1:0] seed;
+    dist_t seed_distance;
+  } kb_head_t;
+
   // one child of a parent, ready for selection
   typedef struct packed {
     logic  valid;
@@ -71,21 +96,35 @@ package aly_kb_pkg;
     logic  up_first;
   } kb_zigzag_t;
 
-  // parent record; symbols are indexed by hardware level
+  // selection state of a parent, the part the top-two tree reads
   typedef struct packed {
-    dist_t distance;
+    kb_child_t  first;
+    kb_child_t  second;
+    kb_zigzag_t zigzag;
+  } kb_select_t;
+
+  // Rest of a parent, read only for a winner. Symbols are indexed by
+  // hardware level and the upper ones sit on top.
+  typedef struct packed {
     pam_t [LEVELS_MAX-1:0] sym;
     resid_t resid;
-    kb_child_t first;
-    kb_child_t second;
-    kb_zigzag_t zigzag;
-  } kb_parent_t;
+    dist_t distance;
+  } kb_path_t;
 
   // survivor passed from one level to the next
   typedef struct packed {
     dist_t distance;
     pam_t [LEVELS_MAX-1:0] sym;
   } kb_survivor_t;
+
+  // bits of a level's row and of its parents' paths
+  function automatic int unsigned row_width(int unsigned level);
+    return $bits(kb_row_t) - $bits(row_cplx_t) * (UPPER_MAX - level / 2);
+  endfunction
+
+  function automatic int unsigned path_width(int unsigned level);
+    return $bits(kb_path_t) - PAM_W * (LEVELS_MAX - level);
+  endfunction
 
   // candidate inside the top-two tree
   typedef struct packed {
@@ -221,29 +260,23 @@ package aly_kb_pkg;
 
   // Summands of the residual b at one hardware level: the rotated component
   // in residual units, then the interference of every chosen upper symbol.
-  function automatic terms_t level_terms(kb_work_t work, sym_t sym, int unsigned level,
-                                         int unsigned num_layers);
+  function automatic terms_t row_terms(kb_row_t row, sym_t sym, int unsigned level,
+                                       int unsigned num_layers);
     int unsigned position;
     int unsigned upper_level;
-    row_cplx_t entry;
     terms_t terms;
     position = num_layers - 1 - level / 2;
     terms = '0;
-    if (level % 2 == 0) begin
-      terms[0] = resid_t'(work.y_rot[position].re) <<< (ROW_FRAC - TRI_FRAC);
-    end else begin
-      terms[0] = resid_t'(work.y_rot[position].im) <<< (ROW_FRAC - TRI_FRAC);
-    end
-    for (int unsigned col = 0; col < LAYERS_MAX; col++) begin
-      if (col > position && col < num_layers) begin
-        upper_level = 2 * (num_layers - 1 - col);
-        entry = work.rs_off[off_index(position, col)];
+    terms[0] = resid_t'(row.y) <<< (ROW_FRAC - TRI_FRAC);
+    for (int unsigned k = 0; k < UPPER_MAX; k++) begin
+      if (position + 1 + k < num_layers) begin
+        upper_level = 2 * (num_layers - 2 - position - k);
         if (level % 2 == 0) begin
-          terms[2*(col-position)-1] = -(resid_t'(entry.re) * resid_t'(sym[upper_level]));
-          terms[2*(col-position)]   = resid_t'(entry.im) * resid_t'(sym[upper_level+1]);
+          terms[2*k+1] = -(resid_t'(row.off[k].re) * resid_t'(sym[upper_level]));
+          terms[2*k+2] = resid_t'(row.off[k].im) * resid_t'(sym[upper_level+1]);
         end else begin
-          terms[2*(col-position)-1] = -(resid_t'(entry.re) * resid_t'(sym[upper_level+1]));
-          terms[2*(col-position)]   = -(resid_t'(entry.im) * resid_t'(sym[upper_level]));
+          terms[2*k+1] = -(resid_t'(row.off[k].re) * resid_t'(sym[upper_level+1]));
+          terms[2*k+2] = -(resid_t'(row.off[k].im) * resid_t'(sym[upper_level]));
         end
       end
     end
@@ -263,6 +296,25 @@ package aly_kb_pkg;
       return 5'd1;
     end
     return mod_pam_points(work.mod_sorted[position]);
+  endfunction
+
+  // row of one hardware level, taken from the scaled vector
+  function automatic kb_row_t level_row(kb_work_t work, int unsigned level,
+                                        int unsigned num_layers);
+    int unsigned position;
+    kb_row_t row;
+    position = num_layers - 1 - level / 2;
+    row = '0;
+    row.y = (level % 2 == 0) ? work.y_rot[position].re : work.y_rot[position].im;
+    row.diag = work.rs_diag[position];
+    for (int unsigned k = 0; k < UPPER_MAX; k++) begin
+      if (position + 1 + k < num_layers) begin
+        row.off[k] = work.rs_off[off_index(position, position+1+k)];
+      end
+    end
+    row.points = level_points(work, level, num_layers);
+    row.kbest = work.kbest;
+    return row;
   endfunction
 
   // Nearest point of a level, from the midpoints 2k diag that the residual
