@@ -16,6 +16,12 @@ slot loads only on the cycle its own result returns. In each turn a level
 picks the two smallest children of the slot's parents, so a vector leaves a
 level after K/2 turns and the engine sustains one vector every K/2 cycles.
 
+Data that the selection loop does not compare is kept in RAM. Every vector
+gets an id when it is accepted, and its rows of the scaled triangle and its
+list head are written once, by id. Each level reads only its own row, and
+reads a parent's symbol path, distance and residual only when the parent
+wins a survivor. Lists are assembled in RAM and read out a word per cycle.
+
 Engine
 ------
 
@@ -54,21 +60,23 @@ Ports
      - ``kb_list_t``
      - list output
 
-Parameters are ``NUM_LAYERS`` (1 to 4) and ``KBEST_MAX`` (8 or 16). A vector
+Parameters are ``NUM_LAYERS`` (1 to 4), ``KBEST_MAX`` (8 or 16) and
+``ENGINE``, the engine's index, which only its bound checker reads. A vector
 must have 1 to ``NUM_LAYERS`` layers and K of at most ``KBEST_MAX``.
 
 Flow control
 ~~~~~~~~~~~~
 
 ``disp_kb_ready`` is high only while ``gate_open`` is high, the engine is
-not frozen and the first level has a free buffer in the slot that the next
-vector takes. Vector n is accepted into slot n mod 5, and the lists leave in
+not frozen, the first level has a free store in the slot that the next
+vector takes and fewer than 128 vectors are in the engine. Vector n is
+accepted into slot n mod 5 with id n mod 128, and the lists leave in
 acceptance order. The producer must hold an offered vector stable until it
 is accepted.
 
-Each engine ends in an output FIFO of 8 lists. A registered freeze rises on
-the cycle after the FIFO holds 7 or more lists and holds every register of
-the engine except the FIFO's read side. The last entry takes the one list
+Each engine ends in an output queue of 8 lists. A registered freeze rises on
+the cycle after the queue holds 7 or more lists and holds every register of
+the engine except the queue's read side. The last entry takes the one list
 that can arrive while the freeze is being registered. The depth lets one
 engine run ahead of the other by several lists, because the collector takes
 lists in dispatch order and the two engines' latencies differ by a few
@@ -84,14 +92,14 @@ Rate and latency
 With ``kb_coll_ready`` held high an engine accepts one vector every K/2
 cycles for K = 4, 8 and 16, at every modulation and layer count. Vectors of
 different K, layer count and modulation can follow each other without a
-gap. In a stream at that rate the largest latency from acceptance to
-``kb_coll_valid`` was 184 cycles at K = 4, 311 at K = 8 and 601 at K = 16.
+gap. The unit test kb_throughput (``dv/tb/run_unit_tests.sh kb_throughput``)
+measured 2.000, 4.000 and 8.000 cycles per 4-layer list at K = 4, 8 and 16.
 
 Reset
 ~~~~~
 
-``rst_n`` clears every slot, buffer and pipeline valid, the freeze and the
-output FIFO. Datapath registers are not reset and are never read before
+``rst_n`` clears every slot, store and pipeline valid, the freeze, the
+vector id and the output queue. Datapath registers are not reset and are never read before
 they are loaded. During reset ``disp_kb_ready``, ``kb_coll_valid`` and
 ``busy`` are low. Ready stays low until the first rising edge of ``clk``
 after ``rst_n`` rises and is high after it, so a vector offered from the
@@ -214,33 +222,122 @@ Fields of ``kb_vector_t`` for positions at or above L are ignored.
 Structure
 ---------
 
-The first level stage takes its one parent from a preparation pipeline,
-which scales R and computes the seed distance. Each level stage has these
-parts:
+The first level stage takes its one parent from a preparation pipeline of
+10 stages. It scales R, writes each level's row into that level's row RAM
+(stage 1), computes the seed distance and writes the list head (stage 9).
+Each level stage has these parts:
 
+* a row RAM of 128 rows, indexed by vector id, holding the rotated
+  component, S_pp and the row of S that the level uses, with the point
+  count and K. It is read a cycle ahead of the survivors that need it;
 * an expansion pipeline of 9 stages that computes, for up to two parents
   per cycle, the residual b, the nearest point and the first two children
   with their distances;
-* two parent buffers per slot (three in the first level), filled by the
-  expansion, so a slot can receive the next vector while it selects;
-* the selection state of each slot, which holds for every parent its next
-  two children and its zigzag position;
+* two parent stores per slot (four in the first level). A store holds, in
+  flops, each parent's next two children and zigzag position, the part that
+  the top-two tree reads;
+* two copies of a path RAM, one word per parent pair and store, with each
+  parent's distance, residual and upper symbols;
 * the selection loop: a top-two tree over the 16 parents (two stages), the
   survivor output and the next-child arithmetic (one stage), the square
   (one stage) and the distance update (one stage).
 
-A slot is launched, with its buffer copied into its selection state, on the
-cycle before its turn, once the buffer is complete and the next level has a
-free buffer in the same slot. Every level launches a slot on the same phase,
-so a buffer released by a launch can be reserved by the upstream level in
-the same cycle. The top-two tree compares each parent's next two children,
-so both survivors of a turn can come from one parent. The parents that gave
-survivors get their next children in the same turn, which keeps every
-parent's pair filled.
+A slot is launched on the cycle before its turn, once its oldest store is
+complete and the next level has room in the same slot. It selects in
+place, so the store stays in use until its last turn. The tree's second
+stage addresses both path RAMs with the two winning parents, so their paths
+arrive with the registered winners. The top-two tree compares each parent's
+next two children, so both survivors of a turn can come from one parent.
+The parents that gave survivors get their next children in the same turn,
+which keeps every parent's pair filled.
+
+Every level launches a slot on the same phase, and the upstream level
+reserves a store when it launches. A level with both stores of a slot in
+use still takes a reservation when the selecting vector has at most 4
+survivors to go. That selection ends two turns later, about five cycles
+before the first parent of the new vector leaves the expansion, so the new
+vector can reuse its store. Without this the upstream level could not run a
+vector ahead and the rate would fall below one vector every K/2 cycles.
+
+The list stage notes each vector's id per slot and writes the survivors of
+the last level into a list RAM at the vector's id modulo 32, a word per
+survivor pair. Lists not yet read span at most 18 ids, the 8 of the output
+queue and two per slot. The read side reads a list's head and ceil(N/2)
+words into one of two list registers, which alternate, so it sustains one
+list every K/2 cycles. It puts the symbols in tree order and zeroes every
+entry that is not a survivor.
 
 A layer count below ``NUM_LAYERS`` leaves the first 2 · (``NUM_LAYERS`` −
-L) levels with a single point per parent. Those levels pass the root on with
-its distance unchanged and do not load their arithmetic registers.
+L) levels with a single point per parent, which are the tree levels at or
+beyond 2L of that vector. Those levels pass the root on with its distance
+unchanged. Their operand registers never load, so their multipliers see
+constant inputs: the interference terms and everything after them in the
+expansion, the next-child residual and its square in the selection loop,
+and the seed path's registers of those levels in the preparation.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage per engine, large build
+     - flop bits
+     - RAM bits
+   * - before this design (parent buffers, selection copy and vector in flops)
+     - 412,840
+     - 0
+   * - this design
+     - 132,749
+     - 440,192
+
+The flop bits are measured with aly_kb as top. The file list holds
+``rtl/pkg/aly_pkg.sv``, ``rtl/kb/aly_kb_pkg.sv``, the files of
+``rtl/common`` and those of ``rtl/kb`` (the large build's order), and the
+RAM macros of the wrappers are read as black boxes::
+
+    yosys -p "read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
+      $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
+      $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+      $FLOW_HOME/platforms/asap7/lib/NLDM/fakeram7_256x32.lib;
+      read_slang -DALY_ASAP7 --no-implicit-memories -f kb.f --top aly_kb;
+      proc; opt_clean; wreduce; stat -width"
+
+The flop bits are the sum of width times count over the ``$dff``,
+``$adff`` and ``$aldff`` cells. Without ``-DALY_ASAP7`` the wrappers'
+behavioural models count as flops. The RAMs of one engine are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - words × bits
+     - instances
+     - 128 × 64 register-file tiles
+   * - row RAM, level ℓ
+     - 128 × (51 + 48 · floor(ℓ/2))
+     - 8
+     - 20
+   * - path RAM, levels 1 to 7
+     - 128 × 2 · (56 + 5ℓ), 80 words used
+     - 14
+     - 40
+   * - path RAM, level 0
+     - 32 × 56, flops
+     - 1
+     - 0
+   * - list head RAM
+     - 128 × 71
+     - 1
+     - 2
+   * - list RAM
+     - 256 × 128
+     - 1
+     - 4
+
+The largest flop arrays left are the parent stores of each level, 11,680
+bits (5 slots × 2 stores × 16 parents × 73 bits). The top-two tree reads
+all 16 parents of a store every cycle, so they cannot be a RAM.
 
 Array
 -----
@@ -422,9 +519,24 @@ Checkers
 ``aly_kb_checker``, ``aly_kb_level_checker`` and ``aly_kb_array_checker``
 are bound to the engine, each level stage and the array. They assert that
 an engine's ready is high only with its gate open, that offers and outputs
-stay stable while held, that an engine never runs with a full output FIFO,
-that every list is in key order with invalid entries zero, that no buffer
-holds more vectors than it has room for, that every turn finds a survivor
-and emits them in key order, that each rot item meets the lin item of the
-same RE, and that every engine list belongs to the record at the head of the
+stay stable while held, that an engine never runs with a full output queue,
+that every list is in key order with invalid entries zero, that busy is
+high while any level holds a vector, that no slot holds more vectors than
+its stores and one early reservation, that parents are never written into a
+complete or selecting store and arrive in pairs starting at an even rank,
+that every turn finds a survivor and emits them in key order, that the
+operand registers of a level stay unchanged while it handles a vector with
+an absent layer there, that each rot item meets the lin item of the same
+RE, and that every engine list belongs to the record at the head of the
 dispatch order.
+
+``aly_kb_checker`` also keeps the target 4 count of its engine. On every
+edge of the engine's clock after reset it adds the width of every register
+whose load enable is high, and it holds ``FLOP_BITS``, the sum of the
+declared widths of the same registers. With ``ALY_ACTIVITY`` defined it
+reports both as unit ``aly_kb<ENGINE>`` through ``aly_activity_report`` from
+a ``final`` block. ``FLOP_BITS`` is 138,166 in the large build, 4 % above
+the Yosys count of 132,749, because it counts declared widths, including
+register bits that are constant or never read and that synthesis removes.
+The flop-based level 0 path RAM and the aly_fifo of the list stage are
+included, the macro RAMs are not.

@@ -1,7 +1,10 @@
 // Checker binds for the K-best engines and array
 
 bind aly_kb aly_kb_checker #(
-    .OUT_DEPTH(OUT_DEPTH)
+    .NUM_LAYERS(NUM_LAYERS),
+    .KBEST_MAX (KBEST_MAX),
+    .ENGINE    (ENGINE),
+    .OUT_DEPTH (OUT_DEPTH)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -14,10 +17,15 @@ bind aly_kb aly_kb_checker #(
     .disp_kb_vector(disp_kb_vector),
     .kb_coll_valid (kb_coll_valid),
     .kb_coll_ready (kb_coll_ready),
-    .kb_coll_list  (kb_coll_list)
+    .kb_coll_list  (kb_coll_list),
+    .level_busy    (stage_busy[LEVELS-1:0]),
+    .seed_absent_load(u_prep.seed_go[1] ? ~u_prep.present[1] : '0),
+    .seed_terms    (u_prep.seed_terms_q)
 );
 
 bind aly_kb_level aly_kb_level_checker #(
+    .LEVEL        (LEVEL),
+    .PARENTS      (PARENTS),
     .LEVEL_STORES (LEVEL_STORES),
     .EARLY_RESERVE(EARLY_RESERVE)
 ) u_checker (
@@ -40,7 +48,23 @@ bind aly_kb_level aly_kb_level_checker #(
     .absent_in        (run && |up_lane_valid && in_row.points == 5'd1),
     .terms_q          ({u_expand.terms_q[1], u_expand.terms_q[0]}),
     .absent_update    (run && update && points_q[merge_slot] == 5'd1),
-    .unit_q           (unit_q)
+    .unit_q           (unit_q),
+    .reserve          (reserve),
+    .finish           (finish),
+    .launch           (launch),
+    .up_forward_valid (up_forward_valid),
+    .expand_done      (expand_done),
+    .round_final      (round_final),
+    .take_first       (take_first),
+    .take_second      (take_second),
+    .update           (update),
+    .update_present   (update_present),
+    .update_q_0       (update_q[0]),
+    .update_q_1       (update_q[1]),
+    .update_same_1    (update_same_q[1]),
+    .update_absent_0  (update_absent_q[0]),
+    .path_write       (path_write),
+    .path_read        (path_read)
 );
 
 bind aly_kb_array aly_kb_array_checker #(

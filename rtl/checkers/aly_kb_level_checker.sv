@@ -4,6 +4,8 @@ module aly_kb_level_checker
   import aly_pkg::*;
   import aly_kb_pkg::*;
 #(
+    parameter  int unsigned LEVEL         = 0,
+    parameter  int unsigned PARENTS       = K_MAX,
     parameter  int unsigned LEVEL_STORES  = STORES,
     parameter  bit          EARLY_RESERVE = 1'b1,
     localparam int unsigned OCCUPANCY_W   = $clog2(LEVEL_STORES + 2),
@@ -28,8 +30,175 @@ module aly_kb_level_checker
     input logic                        absent_in,
     input terms_t   [             1:0] terms_q,
     input logic                        absent_update,
-    input logic     [ 2*$bits(resid_t)+2*(1+PAM_W+DIST_W)-1:0] unit_q
+    input logic     [ 2*$bits(resid_t)+2*(1+PAM_W+DIST_W)-1:0] unit_q,
+    // load enables for the activity count
+    input logic     [       SLOTS-1:0] reserve,
+    input logic     [       SLOTS-1:0] finish,
+    input logic                        launch,
+    input logic                        up_forward_valid,
+    input logic                        expand_done,
+    input logic                        round_final,
+    input logic                        take_first,
+    input logic                        take_second,
+    input logic                        update,
+    input logic                        update_present,
+    input logic                        update_q_0,
+    input logic                        update_q_1,
+    input logic                        update_same_1,
+    input logic                        update_absent_0,
+    input logic                        path_write,
+    input logic                        path_read
 );
+
+  // Enabled flop bits of this level on each edge, for the engine's target 4
+  // count. Widths are the declared ones, so constant bits count too.
+  localparam int unsigned SELECT_BITS = $bits(kb_select_t);
+  localparam int unsigned INFO_BITS = VECTOR_ID_W + $bits(count_t) + $bits(row_t) + 5 + $bits(kbest_e);
+  localparam int unsigned LAUNCH_BITS = STORE_W + VECTOR_ID_W + 2 * $bits(count_t) + $bits(row_t) + 5;
+  localparam int unsigned UPDATE_BITS = $bits(slot_t) + 1 + 2 * RANK_W + 2 * $bits(kb_zigzag_t);
+  localparam int unsigned UNIT_BITS = 2 * (1 + PAM_W + DIST_W + $bits(resid_t));
+  localparam int unsigned SQUARE_BITS = 2 * (1 + PAM_W + DIST_W + 1 + $bits(square_t));
+  localparam int unsigned META_BITS = $bits(slot_t) + STORE_W + RANK_W + $bits(count_t) + 5
+      + $bits(kbest_e) + 1;
+  localparam int unsigned CARRY_BITS = DIST_W + PAM_W * LEVEL;
+  localparam int unsigned PAIRS = (PARENTS + 1) / 2;
+  localparam int unsigned PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 0;
+  localparam int unsigned WORD_BITS = ((PARENTS > 1) ? 2 : 1) * path_width(LEVEL);
+  localparam int unsigned PATH_DEPTH = 1 << (SLOT_W + STORE_W + PAIR_W);
+  // a path RAM this small is built of flops
+  localparam bit PATH_FLOPS = PATH_DEPTH * WORD_BITS <= 4096;
+  localparam int unsigned PATH_COPIES = (PARENTS > 1) ? 2 : 1;
+
+  function automatic int unsigned ones(logic [1:0] lanes);
+    return 32'(lanes[0]) + 32'(lanes[1]);
+  endfunction
+
+  int unsigned cycle_bits;
+
+  always_comb begin
+    cycle_bits = 0;
+
+    // valids and pointers
+    if (run) begin
+      cycle_bits += 4 + 2 + 2 + 2 + 9 * 2 + 9;
+    end
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (run && reserve[slot] != finish[slot]) begin
+        cycle_bits += OCCUPANCY_W;
+      end
+      if (finish[slot]) begin
+        cycle_bits += 1 + 1 + PARENTS;
+      end
+    end
+    if (run && up_forward_valid) begin
+      cycle_bits += STORE_W + VECTOR_ID_W;
+    end
+
+    // parents from the expansion and refills
+    if (run) begin
+      cycle_bits += ones(expand_lane_valid) * (SELECT_BITS + 1);
+      if (|expand_lane_valid && expand_done) begin
+        cycle_bits += 1 + INFO_BITS - VECTOR_ID_W;
+      end
+      if (update_q_1) begin
+        cycle_bits += (update_same_1 ? 1 : 2) * SELECT_BITS;
+      end
+    end
+
+    // launch, survivors and the next-child pipeline
+    if (launch) begin
+      cycle_bits += STORE_W + 1 + LAUNCH_BITS + $bits(slot_t) + VECTOR_ID_W;
+    end
+    if (run && merge_valid) begin
+      cycle_bits += $bits(slot_t) + RANK_W + $bits(count_t);
+      if (!round_final) begin
+        cycle_bits += $bits(count_t);
+      end
+    end
+    if (run && take_first) begin
+      cycle_bits += $bits(kb_survivor_t);
+    end
+    if (run && take_second) begin
+      cycle_bits += $bits(kb_survivor_t);
+    end
+    if (run && update) begin
+      cycle_bits += UPDATE_BITS;
+    end
+    if (update_present) begin
+      cycle_bits += UNIT_BITS;
+    end
+    if (run && update_q_0) begin
+      cycle_bits += UPDATE_BITS + (update_absent_0 ? 0 : SQUARE_BITS);
+    end
+    if (PATH_FLOPS) begin
+      cycle_bits += (path_write ? PATH_COPIES * WORD_BITS : 0) + (path_read ? PATH_COPIES * WORD_BITS : 0);
+    end
+
+    // top-two tree
+    if (run && u_merge.in_valid) begin
+      cycle_bits += $bits(slot_t) + 4 * $bits(kb_pair_t);
+    end
+    if (run && u_merge.valid_q) begin
+      cycle_bits += $bits(slot_t) + $bits(kb_pair_t);
+    end
+
+    // expansion
+    if (run && |u_expand.in_lane_valid) begin
+      cycle_bits += META_BITS;
+    end
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (run && u_expand.in_lane_valid[lane]) begin
+        cycle_bits += CARRY_BITS;
+      end
+      if (u_expand.operand_load[lane]) begin
+        cycle_bits += $bits(terms_t);
+      end
+      if (u_expand.lane_go[0][lane]) begin
+        cycle_bits += 3 * $bits(resid_t);
+      end
+      if (u_expand.lane_go[1][lane]) begin
+        cycle_bits += $bits(resid_t);
+      end
+      if (u_expand.lane_go[2][lane]) begin
+        cycle_bits += 2 * MIDPOINTS + 1 + $bits(resid_t);
+      end
+      if (u_expand.lane_go[3][lane]) begin
+        cycle_bits += PAM_W + $bits(resid_t);
+      end
+      if (u_expand.lane_go[4][lane]) begin
+        cycle_bits += 2 * $bits(resid_t) + PAM_W;
+      end
+      if (u_expand.lane_go[5][lane]) begin
+        cycle_bits += 1 + PAM_W + $bits(kb_zigzag_t) + 3 * $bits(resid_t) + PAM_W;
+      end
+      if (u_expand.lane_go[6][lane]) begin
+        cycle_bits += 2 + 2 * $bits(square_t) + 1 + PAM_W + $bits(kb_zigzag_t) + PAM_W + $bits(resid_t);
+      end
+      if (run && u_expand.lanes_q[7][lane]) begin
+        cycle_bits += SELECT_BITS + $bits(kb_path_t);
+      end
+    end
+    if (|u_expand.operand_load) begin
+      cycle_bits += $bits(row_t);
+    end
+    if (u_expand.lane_go[1][0] || u_expand.lane_go[1][1]) begin
+      cycle_bits += MIDPOINTS * $bits(row_t);
+    end
+    for (int unsigned stage = 1; stage < 9; stage++) begin
+      if (run && |u_expand.lanes_q[stage-1]) begin
+        cycle_bits += META_BITS;
+      end
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (run && u_expand.lanes_q[stage-1][lane]) begin
+          cycle_bits += CARRY_BITS;
+        end
+      end
+      if (u_expand.stage_present[stage-1]) begin
+        cycle_bits += $bits(row_t);
+      end
+    end
+  end
+
 
   // one reservation ahead of the stores while a selection ends
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot

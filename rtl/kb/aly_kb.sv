@@ -5,7 +5,11 @@ module aly_kb
   import aly_kb_pkg::*;
 #(
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
-    parameter int unsigned KBEST_MAX  = K_MAX
+    parameter int unsigned KBEST_MAX  = K_MAX,
+    /* verilator lint_off UNUSEDPARAM */
+    // names the engine to its bound checker
+    parameter int unsigned ENGINE     = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic       clk,
     input  logic       rst_n,

@@ -67,7 +67,8 @@ module aly_kb_array
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     aly_kb #(
         .NUM_LAYERS(NUM_LAYERS),
-        .KBEST_MAX (KBEST_MAX)
+        .KBEST_MAX (KBEST_MAX),
+        .ENGINE    (engine)
     ) u_kb (
         .clk           (engine_clk[engine]),
         .rst_n         (rst_n),

@@ -39,8 +39,6 @@ module aly_kb_expand
   typedef logic [CARRY_W-1:0] carry_t;
 
   typedef struct packed {
-    logic [LANES-1:0] lane_valid;
-    logic done;
     slot_t slot;
     logic [STORE_W-1:0] buffer;
     rank_t rank;
@@ -50,6 +48,8 @@ module aly_kb_expand
     logic absent;
   } meta_t;
 
+  logic [LANES-1:0] lanes_q[STAGES];
+  logic [STAGES-1:0] done_q;
   meta_t meta_q[STAGES];
   logic [LANES-1:0] lane_go[STAGES];
 
@@ -98,22 +98,31 @@ module aly_kb_expand
       operand_load[lane] = run && in_lane_valid[lane] && !input_absent;
     end
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
-      stage_present[stage] = run && |meta_q[stage].lane_valid && !meta_q[stage].absent;
+      stage_present[stage] = run && |lanes_q[stage] && !meta_q[stage].absent;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        lane_go[stage][lane] = run && meta_q[stage].lane_valid[lane] && !meta_q[stage].absent;
+        lane_go[stage][lane] = run && lanes_q[stage][lane] && !meta_q[stage].absent;
       end
     end
   end
 
-  // advance the control pipeline
+  // advance the control pipeline, the rest of a stage loads with a survivor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      done_q <= '0;
       for (int unsigned stage = 0; stage < STAGES; stage++) begin
-        meta_q[stage] <= '0;
+        lanes_q[stage] <= '0;
       end
     end else if (run) begin
-      meta_q[0].lane_valid <= in_lane_valid;
-      meta_q[0].done <= in_done;
+      lanes_q[0] <= in_lane_valid;
+      done_q <= {done_q[STAGES-2:0], in_done};
+      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+        lanes_q[stage] <= lanes_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run && |in_lane_valid) begin
       meta_q[0].slot <= in_slot;
       meta_q[0].buffer <= in_buffer;
       meta_q[0].rank <= in_rank;
@@ -121,7 +130,9 @@ module aly_kb_expand
       meta_q[0].points <= input_points;
       meta_q[0].kbest <= in_row.kbest;
       meta_q[0].absent <= input_absent;
-      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+    end
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      if (run && |lanes_q[stage-1]) begin
         meta_q[stage] <= meta_q[stage-1];
       end
     end
@@ -142,7 +153,7 @@ module aly_kb_expand
         diag_q[stage] <= diag_q[stage-1];
       end
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (run && meta_q[stage-1].lane_valid[lane]) begin
+        if (run && lanes_q[stage-1][lane]) begin
           survivor_q[stage][lane] <= survivor_q[stage-1][lane];
         end
       end
@@ -271,7 +282,7 @@ module aly_kb_expand
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       dist_t parent_distance;
       parent_distance = survivor_q[7][lane][DIST_W-1:0];
-      if (run && meta_q[7].lane_valid[lane]) begin
+      if (run && lanes_q[7][lane]) begin
         out_path[lane].distance <= parent_distance;
         out_path[lane].sym <= carry_sym(survivor_q[7][lane]);
         if (meta_q[7].absent) begin
@@ -297,8 +308,8 @@ module aly_kb_expand
     end
   end
 
-  assign out_lane_valid = meta_q[STAGES-1].lane_valid;
-  assign out_done = meta_q[STAGES-1].done;
+  assign out_lane_valid = lanes_q[STAGES-1];
+  assign out_done = done_q[STAGES-1];
   assign out_slot = meta_q[STAGES-1].slot;
   assign out_buffer = meta_q[STAGES-1].buffer;
   assign out_rank = meta_q[STAGES-1].rank;

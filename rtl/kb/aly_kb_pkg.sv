@@ -9,7 +9,6 @@ package aly_kb_pkg;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned STORES = 2;
   localparam int unsigned STORES_FIRST = 4;
-  localparam int unsigned BUFFER_W = 2;
   localparam int unsigned RANK_W = $clog2(K_MAX);
   localparam int unsigned COUNT_W = $clog2(K_MAX + 1);
 
@@ -34,7 +33,6 @@ package aly_kb_pkg;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [VECTOR_ID_W-1:0] vector_id_t;
-  typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [ROW_W-1:0] row_t;

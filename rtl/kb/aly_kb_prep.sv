@@ -110,7 +110,9 @@ module aly_kb_prep
     half_sum[0] = '0;
     half_sum[1] = '0;
     for (int unsigned level = 0; level < LEVELS; level++) begin
-      half_sum[level/(LEVELS/2)] = half_sum[level/(LEVELS/2)] + (DIST_W + 2)'(seed_delta_q[level]);
+      if (present[7][level]) begin
+        half_sum[level/(LEVELS/2)] = half_sum[level/(LEVELS/2)] + (DIST_W + 2)'(seed_delta_q[level]);
+      end
     end
   end
 
@@ -217,9 +219,8 @@ module aly_kb_prep
         seed_big_q[level] <= magnitude[MAG_W];
         seed_square_q[level] <= magnitude[MAG_W-1:0] * magnitude[MAG_W-1:0];
       end
-      if (seed_go[6]) begin
-        seed_delta_q[level] <= !present[6][level] ? '0 :
-            square_to_dist(seed_big_q[level], seed_square_q[level]);
+      if (seed_go[6] && present[6][level]) begin
+        seed_delta_q[level] <= square_to_dist(seed_big_q[level], seed_square_q[level]);
       end
     end
     if (seed_go[7]) begin
