@@ -535,8 +535,9 @@ edge of the engine's clock after reset it adds the width of every register
 whose load enable is high, and it holds ``FLOP_BITS``, the sum of the
 declared widths of the same registers. With ``ALY_ACTIVITY`` defined it
 reports both as unit ``aly_kb<ENGINE>`` through ``aly_activity_report`` from
-a ``final`` block. ``FLOP_BITS`` is 138,166 in the large build, 4 % above
-the Yosys count of 132,749, because it counts declared widths, including
-register bits that are constant or never read and that synthesis removes.
+a ``final`` block. ``FLOP_BITS`` is 133,644 in the large build, 0.7 % above
+the Yosys count of 132,749 under `Storage`_, because it counts declared
+widths, including register bits that are constant or never read and that
+synthesis removes.
 The flop-based level 0 path RAM and the aly_fifo of the list stage are
 included, the macro RAMs are not.

@@ -6,21 +6,21 @@ bind aly_kb aly_kb_checker #(
     .ENGINE    (ENGINE),
     .OUT_DEPTH (OUT_DEPTH)
 ) u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .gate_open     (gate_open),
-    .busy          (busy),
-    .freeze_q      (freeze_q),
-    .out_count     (u_list.lists_q),
-    .disp_kb_valid (disp_kb_valid),
-    .disp_kb_ready (disp_kb_ready),
-    .disp_kb_vector(disp_kb_vector),
-    .kb_coll_valid (kb_coll_valid),
-    .kb_coll_ready (kb_coll_ready),
-    .kb_coll_list  (kb_coll_list),
-    .level_busy    (stage_busy[LEVELS-1:0]),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .gate_open       (gate_open),
+    .busy            (busy),
+    .freeze_q        (freeze_q),
+    .out_count       (u_list.lists_q),
+    .disp_kb_valid   (disp_kb_valid),
+    .disp_kb_ready   (disp_kb_ready),
+    .disp_kb_vector  (disp_kb_vector),
+    .kb_coll_valid   (kb_coll_valid),
+    .kb_coll_ready   (kb_coll_ready),
+    .kb_coll_list    (kb_coll_list),
+    .level_busy      (stage_busy[LEVELS-1:0]),
     .seed_absent_load(u_prep.seed_go[1] ? ~u_prep.present[1] : '0),
-    .seed_terms    (u_prep.seed_terms_q)
+    .seed_terms      (u_prep.seed_terms_q)
 );
 
 bind aly_kb_level aly_kb_level_checker #(

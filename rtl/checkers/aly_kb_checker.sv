@@ -23,9 +23,9 @@ module aly_kb_checker
     input logic                         kb_coll_valid,
     input logic                         kb_coll_ready,
     input kb_list_t                     kb_coll_list,
-    input logic       [   LEVELS-1:0] level_busy,
-    input logic       [   LEVELS-1:0] seed_absent_load,
-    input terms_t                     seed_terms       [LEVELS]
+    input logic       [     LEVELS-1:0] level_busy,
+    input logic       [     LEVELS-1:0] seed_absent_load,
+    input terms_t                       seed_terms      [LEVELS]
 );
 
   // valid entries form a prefix in key order, the rest are zero
@@ -94,8 +94,7 @@ module aly_kb_checker
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_isolate
     a_isolate_seed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        seed_absent_load[level] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) seed_absent_load[level] |=> $stable(
         seed_terms_packed[level]
     ))
     else $error("aly_kb: seed operands loaded for an absent layer");
@@ -108,18 +107,45 @@ module aly_kb_checker
   // width of every register whose load enable is high. FLOP_BITS counts the
   // same registers at their declared widths.
   localparam int unsigned LIST_WORD_W = $clog2((KBEST_MAX + 1) / 2);
-  localparam int unsigned CARRY_BITS = $bits(ctx_t) + $bits(layer_count_t) + 1
-      + $bits(pam_t) * LEVELS_MAX + $bits(row_t) * LAYERS_MAX;
-  localparam int unsigned SEED_LEVEL_BITS = $bits(terms_t) + 5 * $bits(resid_t) + 1
-      + $bits(square_t) + DIST_W;
-  localparam int unsigned PREP_BITS = 11 + 10 * ($bits(slot_t) + VECTOR_ID_W + 1)
-      + $bits(kb_vector_t) + $bits(kb_work_t) + 8 * CARRY_BITS + $bits(slot_t)
-      + LEVELS * SEED_LEVEL_BITS + 2 * (DIST_W + 2) + DIST_W;
+  localparam int unsigned CARRY_BITS = $bits(
+      ctx_t
+  ) + $bits(
+      layer_count_t
+  ) + 1 + $bits(
+      pam_t
+  ) * LEVELS_MAX + $bits(
+      row_t
+  ) * LAYERS_MAX;
+  localparam int unsigned SEED_LEVEL_BITS = $bits(
+      terms_t
+  ) + 5 * $bits(
+      resid_t
+  ) + 1 + $bits(
+      square_t
+  ) + DIST_W;
+  localparam int unsigned PREP_BITS = 11 + 10 * ($bits(
+      slot_t
+  ) + VECTOR_ID_W + 1) + $bits(
+      kb_vector_t
+  ) + $bits(
+      kb_work_t
+  ) + 8 * CARRY_BITS + $bits(
+      slot_t
+  ) + LEVELS * SEED_LEVEL_BITS + 2 * (DIST_W + 2) + DIST_W;
   localparam int unsigned PUSHED_BITS = VECTOR_ID_W + $bits(count_t);
-  localparam int unsigned LIST_BITS = SLOTS * 2 * (VECTOR_ID_W + $bits(count_t) + 1) + SLOTS * 4
-      + $bits(slot_t) + OUT_COUNT_W + OUT_DEPTH * PUSHED_BITS + 2 * $clog2(OUT_DEPTH) + OUT_COUNT_W
-      + 2 + 5 + 3 * LIST_WORD_W + 4 + 3 + $bits(count_t) + $bits(layer_count_t)
-      + 2 * $bits(kb_list_t);
+  localparam int unsigned LIST_BITS = SLOTS * 2 * (VECTOR_ID_W + $bits(
+      count_t
+  ) + 1) + SLOTS * 4 + $bits(
+      slot_t
+  ) + OUT_COUNT_W + OUT_DEPTH * PUSHED_BITS + 2 * $clog2(
+      OUT_DEPTH
+  ) + OUT_COUNT_W + 2 + 5 + 3 * LIST_WORD_W + 4 + 3 + $bits(
+      count_t
+  ) + $bits(
+      layer_count_t
+  ) + 2 * $bits(
+      kb_list_t
+  );
   localparam int unsigned TOP_BITS = 2 + 2 * $bits(slot_t) + VECTOR_ID_W + 8;
 
   // flops of one level stage, as aly_kb_level declares them
@@ -144,14 +170,23 @@ module aly_kb_checker
     depth = 1 << (SLOT_W + store_w + ((pairs > 1) ? $clog2(pairs) : 0));
     meta = $bits(slot_t) + store_w + RANK_W + $bits(count_t) + 5 + $bits(kbest_e) + 1;
     carry = DIST_W + PAM_W * level;
-    expand = 9 * (3 + meta + 2 * carry + $bits(row_t)) + 2 * ($bits(terms_t) + 3 * $bits(resid_t))
-        + 18 * $bits(resid_t) + MIDPOINTS * $bits(row_t) + 2 * (2 * MIDPOINTS + 1) + 12 * PAM_W
-        + 4 * $bits(kb_zigzag_t) + 4 * $bits(square_t) + 8
-        + 2 * ($bits(kb_select_t) + $bits(kb_path_t));
-    bits = SLOTS * stores * (parents * ($bits(kb_select_t) + 1) + 1 + VECTOR_ID_W + $bits(count_t)
-        + $bits(row_t) + 5 + $bits(kbest_e));
-    bits += SLOTS * (3 * store_w + occupancy_w + 1 + VECTOR_ID_W + 2 * $bits(count_t) + $bits(row_t) + 5);
-    bits += 4 + 2 * $bits(slot_t) + VECTOR_ID_W + RANK_W + $bits(count_t) + 2 * $bits(kb_survivor_t);
+    expand = 9 * (3 + meta + 2 * carry + $bits(row_t)) + 2 * ($bits(terms_t) + 3 * $bits(resid_t)) +
+        18 * $bits(resid_t) + MIDPOINTS * $bits(row_t) + 2 * (2 * MIDPOINTS + 1) + 12 * PAM_W + 4 *
+        $bits(kb_zigzag_t) + 4 * $bits(square_t) + 8 + 2 * ($bits(kb_select_t) + $bits(kb_path_t));
+    bits = SLOTS * stores * (parents * ($bits(kb_select_t) + 1) + 1 + VECTOR_ID_W + $bits(count_t) +
+                             $bits(row_t) + 5 + $bits(kbest_e));
+    bits += SLOTS * (3 * store_w + occupancy_w + 1 + VECTOR_ID_W + 2 * $bits(
+        count_t
+    ) + $bits(
+        row_t
+    ) + 5);
+    bits += 4 + 2 * $bits(
+        slot_t
+    ) + VECTOR_ID_W + RANK_W + $bits(
+        count_t
+    ) + 2 * $bits(
+        kb_survivor_t
+    );
     bits += 4 + 2 * ($bits(slot_t) + 1 + 2 * RANK_W + 2 * $bits(kb_zigzag_t));
     bits += 2 * (1 + PAM_W + DIST_W + $bits(resid_t)) + 2 * (2 + PAM_W + DIST_W + $bits(square_t));
     bits += 2 + 2 * $bits(slot_t) + 5 * $bits(kb_pair_t) + expand;
@@ -174,6 +209,7 @@ module aly_kb_checker
 
   int unsigned level_cycle_bits[LEVELS];
   int unsigned top_cycle_bits;
+  longint unsigned cycle_bits;
   longint unsigned enable_bits_q;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level_bits
@@ -298,18 +334,31 @@ module aly_kb_checker
     end
   end
 
+  always_comb begin
+    cycle_bits = longint'(top_cycle_bits);
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      cycle_bits += longint'(level_cycle_bits[level]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_bits_q <= '0;
     end else begin
-      longint unsigned bits;
-      bits = longint'(top_cycle_bits);
-      for (int unsigned level = 0; level < LEVELS; level++) begin
-        bits += longint'(level_cycle_bits[level]);
-      end
-      enable_bits_q <= enable_bits_q + bits;
+      enable_bits_q <= enable_bits_q + cycle_bits;
     end
   end
+
+  // a count above the flop total means an enable is counted twice
+  a_activity_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_bits <= longint'(FLOP_BITS))
+  else
+    $error(
+        "aly_kb%0d: %0d enabled flop bits in one cycle, more than its %0d flops",
+        ENGINE,
+        cycle_bits,
+        FLOP_BITS
+    );
 
 `ifdef ALY_ACTIVITY
   import "DPI-C" function void aly_activity_report(

@@ -9,7 +9,8 @@ module aly_kb_level_checker
     parameter  int unsigned LEVEL_STORES  = STORES,
     parameter  bit          EARLY_RESERVE = 1'b1,
     localparam int unsigned OCCUPANCY_W   = $clog2(LEVEL_STORES + 2),
-    localparam int unsigned STORE_W       = $clog2(LEVEL_STORES)
+    localparam int unsigned STORE_W       = $clog2(LEVEL_STORES),
+    localparam int unsigned UNIT_W        = 2 * ($bits(resid_t) + 1 + PAM_W + DIST_W)
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -30,7 +31,7 @@ module aly_kb_level_checker
     input logic                        absent_in,
     input terms_t   [             1:0] terms_q,
     input logic                        absent_update,
-    input logic     [ 2*$bits(resid_t)+2*(1+PAM_W+DIST_W)-1:0] unit_q,
+    input logic     [      UNIT_W-1:0] unit_q,
     // load enables for the activity count
     input logic     [       SLOTS-1:0] reserve,
     input logic     [       SLOTS-1:0] finish,
@@ -53,13 +54,28 @@ module aly_kb_level_checker
   // Enabled flop bits of this level on each edge, for the engine's target 4
   // count. Widths are the declared ones, so constant bits count too.
   localparam int unsigned SELECT_BITS = $bits(kb_select_t);
-  localparam int unsigned INFO_BITS = VECTOR_ID_W + $bits(count_t) + $bits(row_t) + 5 + $bits(kbest_e);
-  localparam int unsigned LAUNCH_BITS = STORE_W + VECTOR_ID_W + 2 * $bits(count_t) + $bits(row_t) + 5;
+  localparam int unsigned INFO_BITS = VECTOR_ID_W + $bits(
+      count_t
+  ) + $bits(
+      row_t
+  ) + 5 + $bits(
+      kbest_e
+  );
+  localparam int unsigned LAUNCH_BITS = STORE_W + VECTOR_ID_W + 2 * $bits(
+      count_t
+  ) + $bits(
+      row_t
+  ) + 5;
   localparam int unsigned UPDATE_BITS = $bits(slot_t) + 1 + 2 * RANK_W + 2 * $bits(kb_zigzag_t);
   localparam int unsigned UNIT_BITS = 2 * (1 + PAM_W + DIST_W + $bits(resid_t));
   localparam int unsigned SQUARE_BITS = 2 * (1 + PAM_W + DIST_W + 1 + $bits(square_t));
-  localparam int unsigned META_BITS = $bits(slot_t) + STORE_W + RANK_W + $bits(count_t) + 5
-      + $bits(kbest_e) + 1;
+  localparam int unsigned META_BITS = $bits(
+      slot_t
+  ) + STORE_W + RANK_W + $bits(
+      count_t
+  ) + 5 + $bits(
+      kbest_e
+  ) + 1;
   localparam int unsigned CARRY_BITS = DIST_W + PAM_W * LEVEL;
   localparam int unsigned PAIRS = (PARENTS + 1) / 2;
   localparam int unsigned PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 0;
@@ -172,7 +188,8 @@ module aly_kb_level_checker
         cycle_bits += 1 + PAM_W + $bits(kb_zigzag_t) + 3 * $bits(resid_t) + PAM_W;
       end
       if (u_expand.lane_go[6][lane]) begin
-        cycle_bits += 2 + 2 * $bits(square_t) + 1 + PAM_W + $bits(kb_zigzag_t) + PAM_W + $bits(resid_t);
+        cycle_bits += 2 + 2 * $bits(square_t) + 1 + PAM_W + $bits(kb_zigzag_t) + PAM_W +
+            $bits(resid_t);
       end
       if (run && u_expand.lanes_q[7][lane]) begin
         cycle_bits += SELECT_BITS + $bits(kb_path_t);

@@ -129,6 +129,8 @@ module aly_kb
   assign emit_entry[0] = '0;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned ROW_BITS = row_width(level);
+
     aly_kb_level #(
         .NUM_LAYERS   (NUM_LAYERS),
         .LEVEL        (level),
@@ -142,7 +144,7 @@ module aly_kb
         .phase             (phase_q),
         .row_write         (row_write),
         .row_write_id      (row_write_id),
-        .row_write_data    (row_width(level)'(row_write_data[level])),
+        .row_write_data    (ROW_BITS'(row_write_data[level])),
         .up_reserve_valid  ((level == 0) ? accept : forward_valid[level]),
         .up_reserve_slot   ((level == 0) ? in_slot_q : forward_slot[level]),
         .up_forward_valid  (forward_valid[level]),

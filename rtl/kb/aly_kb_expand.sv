@@ -8,28 +8,28 @@ module aly_kb_expand
     parameter int unsigned LEVEL = 0,
     parameter int unsigned STORE_W = 1
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               run,
-    input  logic         [1:0] in_lane_valid,
-    input  logic               in_done,
-    input  slot_t              in_slot,
-    input  logic [STORE_W-1:0] in_buffer,
-    input  rank_t              in_rank,
-    input  count_t             in_count,
-    input  kb_survivor_t [1:0] in_entry,
-    input  kb_row_t            in_row,
-    output logic         [1:0] out_lane_valid,
-    output logic               out_done,
-    output slot_t              out_slot,
-    output logic [STORE_W-1:0] out_buffer,
-    output rank_t              out_rank,
-    output count_t             out_count,
-    output logic         [4:0] out_points,
-    output row_t               out_diag,
-    output kbest_e             out_kbest,
-    output kb_select_t   [1:0] out_child,
-    output kb_path_t     [1:0] out_path
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       run,
+    input  logic         [        1:0] in_lane_valid,
+    input  logic                       in_done,
+    input  slot_t                      in_slot,
+    input  logic         [STORE_W-1:0] in_buffer,
+    input  rank_t                      in_rank,
+    input  count_t                     in_count,
+    input  kb_survivor_t [        1:0] in_entry,
+    input  kb_row_t                    in_row,
+    output logic         [        1:0] out_lane_valid,
+    output logic                       out_done,
+    output slot_t                      out_slot,
+    output logic         [STORE_W-1:0] out_buffer,
+    output rank_t                      out_rank,
+    output count_t                     out_count,
+    output logic         [        4:0] out_points,
+    output row_t                       out_diag,
+    output kbest_e                     out_kbest,
+    output kb_select_t   [        1:0] out_child,
+    output kb_path_t     [        1:0] out_path
 );
 
   localparam int unsigned STAGES = 9;
@@ -90,7 +90,7 @@ module aly_kb_expand
   endfunction
 
   // A level of an absent layer loads none of its operand registers.
-  logic [LANES-1:0] operand_load;
+  logic [ LANES-1:0] operand_load;
   logic [STAGES-1:0] stage_present;
 
   always_comb begin
@@ -123,12 +123,12 @@ module aly_kb_expand
 
   always_ff @(posedge clk) begin
     if (run && |in_lane_valid) begin
-      meta_q[0].slot <= in_slot;
+      meta_q[0].slot   <= in_slot;
       meta_q[0].buffer <= in_buffer;
-      meta_q[0].rank <= in_rank;
-      meta_q[0].count <= in_count;
+      meta_q[0].rank   <= in_rank;
+      meta_q[0].count  <= in_count;
       meta_q[0].points <= input_points;
-      meta_q[0].kbest <= in_row.kbest;
+      meta_q[0].kbest  <= in_row.kbest;
       meta_q[0].absent <= input_absent;
     end
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
@@ -286,8 +286,8 @@ module aly_kb_expand
         out_path[lane].distance <= parent_distance;
         out_path[lane].sym <= carry_sym(survivor_q[7][lane]);
         if (meta_q[7].absent) begin
-          out_path[lane].resid <= '0;
-          out_child[lane].first <= '{valid: 1'b1, distance: parent_distance, symbol: '0};
+          out_path[lane].resid   <= '0;
+          out_child[lane].first  <= '{valid: 1'b1, distance: parent_distance, symbol: '0};
           out_child[lane].second <= '0;
           out_child[lane].zigzag <= '{up_next: step_t'(2), down_next: -step_t'(2), up_first: 1'b0};
         end else begin

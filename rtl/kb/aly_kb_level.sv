@@ -11,40 +11,40 @@ module aly_kb_level
     parameter bit EARLY_RESERVE = 1'b1,
     localparam int unsigned ROW_BITS = row_width(LEVEL)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     run,
-    input  slot_t                    phase,
-    input  logic                     row_write,
-    input  vector_id_t               row_write_id,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        run,
+    input  slot_t                       phase,
+    input  logic                        row_write,
+    input  vector_id_t                  row_write_id,
     input  logic         [ROW_BITS-1:0] row_write_data,
-    input  logic                     up_reserve_valid,
-    input  slot_t                    up_reserve_slot,
-    input  logic                     up_forward_valid,
-    input  slot_t                    up_forward_slot,
-    input  vector_id_t               up_forward_id,
-    input  logic                     up_read_valid,
-    input  vector_id_t               up_read_id,
-    input  logic         [      1:0] up_lane_valid,
-    input  logic                     up_done,
-    input  slot_t                    up_slot,
-    input  rank_t                    up_rank,
-    input  count_t                   up_count,
-    input  kb_survivor_t [      1:0] up_entry,
-    output logic         [SLOTS-1:0] up_slot_free,
-    input  logic         [SLOTS-1:0] down_slot_free,
-    output logic                     down_forward_valid,
-    output slot_t                    down_forward_slot,
-    output vector_id_t               down_forward_id,
-    output logic                     down_read_valid,
-    output vector_id_t               down_read_id,
-    output logic         [      1:0] down_lane_valid,
-    output logic                     down_done,
-    output slot_t                    down_slot,
-    output rank_t                    down_rank,
-    output count_t                   down_count,
-    output kb_survivor_t [      1:0] down_entry,
-    output logic                     busy
+    input  logic                        up_reserve_valid,
+    input  slot_t                       up_reserve_slot,
+    input  logic                        up_forward_valid,
+    input  slot_t                       up_forward_slot,
+    input  vector_id_t                  up_forward_id,
+    input  logic                        up_read_valid,
+    input  vector_id_t                  up_read_id,
+    input  logic         [         1:0] up_lane_valid,
+    input  logic                        up_done,
+    input  slot_t                       up_slot,
+    input  rank_t                       up_rank,
+    input  count_t                      up_count,
+    input  kb_survivor_t [         1:0] up_entry,
+    output logic         [   SLOTS-1:0] up_slot_free,
+    input  logic         [   SLOTS-1:0] down_slot_free,
+    output logic                        down_forward_valid,
+    output slot_t                       down_forward_slot,
+    output vector_id_t                  down_forward_id,
+    output logic                        down_read_valid,
+    output vector_id_t                  down_read_id,
+    output logic         [         1:0] down_lane_valid,
+    output logic                        down_done,
+    output slot_t                       down_slot,
+    output rank_t                       down_rank,
+    output count_t                      down_count,
+    output kb_survivor_t [         1:0] down_entry,
+    output logic                        busy
 );
 
   localparam int unsigned LANES = 2;
@@ -229,19 +229,19 @@ module aly_kb_level
   end
 
   aly_kb_merge u_merge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .run        (run),
-      .in_valid   (active_q[phase]),
-      .in_slot    (phase),
-      .in_leaf    (leaf),
-      .final_valid(final_valid),
-      .final_slot (final_slot),
-      .final_first(final_first),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (run),
+      .in_valid    (active_q[phase]),
+      .in_slot     (phase),
+      .in_leaf     (leaf),
+      .final_valid (final_valid),
+      .final_slot  (final_slot),
+      .final_first (final_first),
       .final_second(final_second),
-      .out_valid  (merge_valid),
-      .out_slot   (merge_slot),
-      .out_pair   (merge_pair)
+      .out_valid   (merge_valid),
+      .out_slot    (merge_slot),
+      .out_pair    (merge_pair)
   );
 
   // read the winners' paths while the tree result registers
@@ -448,7 +448,7 @@ module aly_kb_level
   always_ff @(posedge clk) begin
     if (launch) begin
       down_forward_slot <= launch_slot;
-      down_forward_id <= launch_info.id;
+      down_forward_id   <= launch_info.id;
     end
     if (run && merge_valid) begin
       down_slot  <= merge_slot;
@@ -555,8 +555,9 @@ module aly_kb_level
         hit = run && expand_slot == slot_t'(slot) && expand_store == store_t'(store);
         here = run && update_q[1] && update_slot_q[1] == slot_t'(slot)
             && active_store_q[slot] == store_t'(store);
-        if (run && up_forward_valid && up_forward_slot == slot_t'(slot)
-            && next_store(fill_ptr_q[slot]) == store_t'(store)) begin
+        if (run && up_forward_valid && up_forward_slot == slot_t'(slot) && next_store(
+                fill_ptr_q[slot]
+            ) == store_t'(store)) begin
           info_q[slot][store].id <= up_forward_id;
         end
         if (hit && expand_done) begin

@@ -9,26 +9,26 @@ module aly_kb_list
     parameter  int unsigned OUT_DEPTH   = 8,
     localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           run,
-    input  logic                           head_write,
-    input  vector_id_t                     head_write_id,
-    input  kb_head_t                       head_write_data,
-    input  logic                           up_forward_valid,
-    input  slot_t                          up_forward_slot,
-    input  vector_id_t                     up_forward_id,
-    input  logic         [            1:0] up_lane_valid,
-    input  logic                           up_done,
-    input  slot_t                          up_slot,
-    input  rank_t                          up_rank,
-    input  kb_survivor_t [            1:0] up_entry,
-    output logic         [      SLOTS-1:0] up_slot_free,
-    output logic                           out_valid,
-    input  logic                           out_ready,
-    output kb_list_t                       out_list,
-    output logic                           freeze_next,
-    output logic                           busy
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     run,
+    input  logic                     head_write,
+    input  vector_id_t               head_write_id,
+    input  kb_head_t                 head_write_data,
+    input  logic                     up_forward_valid,
+    input  slot_t                    up_forward_slot,
+    input  vector_id_t               up_forward_id,
+    input  logic         [      1:0] up_lane_valid,
+    input  logic                     up_done,
+    input  slot_t                    up_slot,
+    input  rank_t                    up_rank,
+    input  kb_survivor_t [      1:0] up_entry,
+    output logic         [SLOTS-1:0] up_slot_free,
+    output logic                     out_valid,
+    input  logic                     out_ready,
+    output kb_list_t                 out_list,
+    output logic                     freeze_next,
+    output logic                     busy
 );
 
   localparam int unsigned LANES = 2;
@@ -90,10 +90,10 @@ module aly_kb_list
       out_slot_q <= '0;
       lists_q <= '0;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        fill_ptr_q[slot] <= 1'b1;
-        read_ptr_q[slot] <= 1'b0;
+        fill_ptr_q[slot]  <= 1'b1;
+        read_ptr_q[slot]  <= 1'b0;
         occupancy_q[slot] <= '0;
-        complete_q[slot] <= '0;
+        complete_q[slot]  <= '0;
       end
     end else begin
       if (push != pop) begin
@@ -281,10 +281,10 @@ module aly_kb_list
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      land_first_q <= start;
-      land_last_q <= issue_last;
+      land_first_q  <= start;
+      land_last_q   <= issue_last;
       land_target_q <= start ? next_target : read_target_q;
-      land_word_q <= issue_word;
+      land_word_q   <= issue_word;
     end
     if (start) begin
       land_count_q <= pushed.count;
@@ -298,7 +298,7 @@ module aly_kb_list
 
   // reorder symbols to tree levels and zero what is not a survivor
   function automatic kb_entry_t tree_entry(kb_survivor_t survivor, layer_count_t layers);
-    kb_entry_t entry;
+    kb_entry_t   entry;
     int unsigned offset;
     offset = 2 * (NUM_LAYERS - 32'(layers));
     entry = '0;
@@ -338,7 +338,7 @@ module aly_kb_list
   end
 
   assign out_valid = full_q[show_q];
-  assign out_list  = list_q[show_q];
+  assign out_list = list_q[show_q];
 
   // One spare entry takes the list that arrives while the freeze registers.
   assign freeze_next = lists_q >= OUT_COUNT_W'(OUT_DEPTH - 1);

@@ -49,9 +49,9 @@ module aly_kb_merge
   end
 
   // the winners a cycle early, to address the parent RAMs
-  assign final_valid = valid_q;
-  assign final_slot  = slot_q;
-  assign final_first = final_best.first.parent;
+  assign final_valid  = valid_q;
+  assign final_slot   = slot_q;
+  assign final_first  = final_best.first.parent;
   assign final_second = final_best.second.parent;
 
   always_ff @(posedge clk or negedge rst_n) begin

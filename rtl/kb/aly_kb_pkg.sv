@@ -311,7 +311,7 @@ package aly_kb_pkg;
       end
     end
     row.points = level_points(work, level, num_layers);
-    row.kbest = work.kbest;
+    row.kbest  = work.kbest;
     return row;
   endfunction
 

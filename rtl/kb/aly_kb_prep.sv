@@ -7,26 +7,26 @@ module aly_kb_prep
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
     localparam int unsigned LEVELS = 2 * NUM_LAYERS
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   run,
-    input  logic                   in_valid,
-    input  slot_t                  in_slot,
-    input  vector_id_t             in_id,
-    input  kb_vector_t             in_vector,
-    output logic                   row_write,
-    output vector_id_t             row_write_id,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    run,
+    input  logic                    in_valid,
+    input  slot_t                   in_slot,
+    input  vector_id_t              in_id,
+    input  kb_vector_t              in_vector,
+    output logic                    row_write,
+    output vector_id_t              row_write_id,
     output kb_row_t    [LEVELS-1:0] row_write_data,
-    output logic                   head_write,
-    output vector_id_t             head_write_id,
-    output kb_head_t               head_write_data,
-    output logic                   forward_valid,
-    output slot_t                  forward_slot,
-    output vector_id_t             forward_id,
-    output logic                   root_read_valid,
-    output vector_id_t             root_read_id,
-    output logic                   root_valid,
-    output slot_t                  root_slot
+    output logic                    head_write,
+    output vector_id_t              head_write_id,
+    output kb_head_t                head_write_data,
+    output logic                    forward_valid,
+    output slot_t                   forward_slot,
+    output vector_id_t              forward_id,
+    output logic                    root_read_valid,
+    output vector_id_t              root_read_id,
+    output logic                    root_valid,
+    output slot_t                   root_slot
 );
 
   localparam int unsigned STAGES = 10;
@@ -106,7 +106,7 @@ module aly_kb_prep
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       present[stage] = present_levels(stage_carry[stage].layers);
     end
-    seed_total = (DIST_W + 3)'(seed_half_q[0]) + (DIST_W + 3)'(seed_half_q[1]);
+    seed_total  = (DIST_W + 3)'(seed_half_q[0]) + (DIST_W + 3)'(seed_half_q[1]);
     half_sum[0] = '0;
     half_sum[1] = '0;
     for (int unsigned level = 0; level < LEVELS; level++) begin
@@ -130,14 +130,14 @@ module aly_kb_prep
   always_ff @(posedge clk) begin
     if (run && in_valid) begin
       slot_q[0] <= in_slot;
-      id_q[0] <= in_id;
+      id_q[0]   <= in_id;
       seed_q[0] <= in_vector.seed_valid;
-      vector_q <= in_vector;
+      vector_q  <= in_vector;
     end
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       if (run && valid_q[stage-1]) begin
         slot_q[stage] <= slot_q[stage-1];
-        id_q[stage] <= id_q[stage-1];
+        id_q[stage]   <= id_q[stage-1];
         seed_q[stage] <= seed_q[stage-1];
       end
     end
@@ -158,7 +158,9 @@ module aly_kb_prep
       work_q.seed <= vector_q.seed;
       work_q.seed_distance <= '0;
       for (int unsigned col = 0; col < LAYERS_MAX; col++) begin
-        work_q.rs_diag[col] <= scale_entry(vector_q.r_diag[col], mod_const(vector_q.mod_sorted[col]));
+        work_q.rs_diag[col] <= scale_entry(
+            vector_q.r_diag[col], mod_const(vector_q.mod_sorted[col])
+        );
         for (int unsigned row = 0; row < col; row++) begin
           work_q.rs_off[off_index(
               row, col
@@ -210,8 +212,8 @@ module aly_kb_prep
             + seed_partial_q[level][2];
       end
       if (seed_go[4] && present[4][level]) begin
-        seed_child_q[level] <= child_resid(
-            seed_resid_q[level], stage_carry[4].rs_diag[NUM_LAYERS-1-level/2], seed_child_sym[level]);
+        seed_child_q[level] <= child_resid(seed_resid_q[level], stage_carry[4].rs_diag[
+                                           NUM_LAYERS-1-level/2], seed_child_sym[level]);
       end
       if (seed_go[5] && present[5][level]) begin
         logic [MAG_W:0] magnitude;
