@@ -86,8 +86,8 @@ stable while ``kb_coll_valid`` is high and ``kb_coll_ready`` is low.
 ``busy`` is high from the cycle after a vector is accepted until its list
 has left. The power manager keeps the gate open while it is high.
 
-Rate and latency
-~~~~~~~~~~~~~~~~
+Rate
+~~~~
 
 With ``kb_coll_ready`` held high an engine accepts one vector every K/2
 cycles for K = 4, 8 and 16, at every modulation and layer count. Vectors of
@@ -99,8 +99,8 @@ Reset
 ~~~~~
 
 ``rst_n`` clears every slot, store and pipeline valid, the freeze, the
-vector id and the output queue. Datapath registers are not reset and are never read before
-they are loaded. During reset ``disp_kb_ready``, ``kb_coll_valid`` and
+vector id and the output queue. Datapath registers and RAMs are not reset
+and are never read before they are loaded. During reset ``disp_kb_ready``, ``kb_coll_valid`` and
 ``busy`` are low. Ready stays low until the first rising edge of ``clk``
 after ``rst_n`` rises and is high after it, so a vector offered from the
 start is accepted on the second edge, provided ``gate_open`` is high.
@@ -291,20 +291,24 @@ Storage
      - 132,749
      - 440,192
 
-The flop bits are measured with aly_kb as top. The file list holds
-``rtl/pkg/aly_pkg.sv``, ``rtl/kb/aly_kb_pkg.sv``, the files of
-``rtl/common`` and those of ``rtl/kb`` (the large build's order), and the
-RAM macros of the wrappers are read as black boxes::
+The flop bits are measured with aly_kb as top, from the repository root.
+The first command writes the file list, the second reads the RAM macros of
+the wrappers as black boxes, and the third sums width times count over the
+flop cells and counts the macros::
 
-    yosys -p "read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
-      $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
-      $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
-      $FLOW_HOME/platforms/asap7/lib/NLDM/fakeram7_256x32.lib;
-      read_slang -DALY_ASAP7 --no-implicit-memories -f kb.f --top aly_kb;
-      proc; opt_clean; wreduce; stat -width"
+    (echo rtl/pkg/aly_pkg.sv; grep '^rtl/kb/.*_pkg' rtl/large.f;
+     grep '^rtl/common/' rtl/large.f; grep '^rtl/kb/' rtl/large.f | grep -v _pkg) > build/kb.f
+    L=$FLOW_HOME/platforms/asap7/lib/NLDM
+    yosys -q -p "read_liberty -lib $L/fakeregfile_32x46.lib $L/fakeregfile_64x64.lib
+      $L/fakeregfile_128x64.lib $L/fakeram7_256x32.lib;
+      read_slang -DALY_ASAP7 --no-implicit-memories -f build/kb.f --top aly_kb;
+      proc; opt_clean; wreduce; tee -o build/kb_stat.txt stat -width"
+    awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
+      $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/kb_stat.txt
 
-The flop bits are the sum of width times count over the ``$dff``,
-``$adff`` and ``$aldff`` cells. Without ``-DALY_ASAP7`` the wrappers'
+It printed 132,749 flop bits and 66 macros. The previous design, which had
+no RAM in the engine, gave 412,840 flop bits with the same read_slang,
+proc, opt_clean, wreduce and stat steps. Without ``-DALY_ASAP7`` the wrappers'
 behavioural models count as flops. The RAMs of one engine are:
 
 .. list-table::
