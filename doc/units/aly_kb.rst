@@ -268,10 +268,10 @@ list every K/2 cycles. It puts the symbols in tree order and zeroes every
 entry that is not a survivor.
 
 A layer count below ``NUM_LAYERS`` leaves the first 2 · (``NUM_LAYERS`` −
-L) levels with a single point per parent, which are the tree levels at or
-beyond 2L of that vector. Those levels pass the root on with its distance
-unchanged. Their operand registers never load, so their multipliers see
-constant inputs: the interference terms and everything after them in the
+L) level stages with a single point per parent. They hold no layer of the
+vector and pass the root on with its distance unchanged. Their operand
+registers never load for that vector, so their multipliers see constant
+inputs: the interference terms and everything after them in the
 expansion, the next-child residual and its square in the selection loop,
 and the seed path's registers of those levels in the preparation.
 
