@@ -5,10 +5,8 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_kb_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*aly_kb_prep.sv" -match "*vector_q*"
 // Level 0 holds one parent, so only the low bit of a parent rank is decoded there.
 lint_off -rule UNUSEDSIGNAL -file "*aly_kb_level.sv" -match "*'rank'*"
-// Child candidates travel through the selector, so their copies in the parent record are not read back.
+// The winning parent is read for its zigzag state only, because its two candidates reach the update through the selector.
 lint_off -rule UNUSEDSIGNAL -file "*aly_kb_level.sv" -match "*_parent'*"
-// The list stage keeps only the context, layer count and seed of each vector.
-lint_off -rule UNUSEDSIGNAL -file "*aly_kb_list.sv" -match "*up_forward_work*"
 // The dispatcher has no use for the occupancy outputs of its FIFOs.
 lint_off -rule PINCONNECTEMPTY -file "*aly_kb_dispatch.sv"
 // The lin item's header and subcarrier repeat the rot item's, which the array checker asserts.
