@@ -223,7 +223,7 @@ OKAY and changes nothing. Bits not listed read as zero and ignore writes.
      - PM_CTRL
      - RW
      - 0x12
-     - [1:0] ENGINE_MODE (0 load-driven, 1 one engine, 2 all engines, 3 reserved and treated as 2), [4] GATE_EN: clock gates may close
+     - [1:0] ENGINE_MODE (0 load-driven, 1 one engine, 2 all engines; a write of 3 is stored as 2), [4] GATE_EN: clock gates may close
    * - 0x064
      - PM_IDLE
      - RW
@@ -233,12 +233,12 @@ OKAY and changes nothing. Bits not listed read as zero and ignore writes.
      - PM_THRESH
      - RW
      - 0x0040_0010
-     - [15:0] low and [31:16] high load threshold in units of 64 queued REs
+     - [15:0] LOW and [31:16] HIGH load thresholds in units of 256 engine cycles (see Power management)
    * - 0x06C
      - PM_STATUS
      - RO
      - build
-     - [9:0] clock gate open, one bit per unit, [17:16] engines active, [20] quiesce in progress
+     - [9:0] clock gate open, one bit per unit, [17:16] ENGINES: engines the dispatcher may feed, [20] QUIESCE: a quiesce or reopen is in progress, [21] DFTS_ON: the DFT-spread path may be fed, [22] LOAD_HIGH: the load rule asks for two engines
    * - 0x800 to 0xFFC
      - RING
      - RW
@@ -247,7 +247,8 @@ OKAY and changes nothing. Bits not listed read as zero and ignore writes.
 
 The unit order of PM_STATUS[9:0] is: aly_rd, aly_mmse, aly_qr, aly_lin,
 engine 0, engine 1, aly_llr, aly_wr, aly_idft, aly_white. Bits of units that
-the build does not have read as zero.
+the build does not have read as zero. The other PM_STATUS fields are
+described under Power management.
 
 The ring is held in RAM, so its reset value is undefined and a ring word must
 be written before it is read.
@@ -669,6 +670,120 @@ still being detected. LLR writes are issued in job order and completion
 records are issued in job order, all on the one write ID, so they complete
 in the order issued. A record is issued after the B responses of its job's
 LLR writes, so LLR writes of later jobs can be issued before it.
+
+Power management
+----------------
+
+Every unit except the register block runs on its own gated clock. A gate
+opens when work arrives for its unit and closes after PM_IDLE cycles in
+which the unit held nothing, provided GATE_EN is set. A PM_IDLE of 0
+behaves as 1. PM_STATUS[9:0] shows the registered open state of every
+gate. With GATE_EN clear every gate of a unit that may be fed stays open.
+
+Engine count
+~~~~~~~~~~~~
+
+ENGINE_MODE sets how many K-best engines the dispatcher may feed. Engine 0
+is always fed. In the small build, which has one engine, every mode feeds
+engine 0 only and LOAD_HIGH still follows the rule below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ENGINE_MODE
+     - engines fed (large build)
+   * - 0 (load-driven)
+     - two while LOAD_HIGH is set, else one
+   * - 1 (one engine)
+     - one
+   * - 2 (all engines)
+     - two
+
+The load is the engine work waiting, counted in engine cycles. A K-best
+vector costs K/2 engine cycles, which is the time an engine takes for it at
+every layer count and modulation. The load is the sum of two terms:
+
+* for every job held in a context without PACED, whose descriptor passed
+  validation and which is detected by K-best (LINEAR clear and two or more
+  layers), 12 · PRB · SYMBOLS · K/2 when the job starts, less K/2 for each
+  of its REs passed to an engine, and nothing once its record is written;
+* 4 · INPUT_CREDIT, that is, every credited RE at the cost of a K = 8
+  vector. Credit is not tied to a job, so paced jobs count through it
+  whether they use K-best or not, and credit counts even while no paced job
+  is queued.
+
+Descriptors still in the ring do not count, because their fields are read
+only when their job starts. An aborted job stops counting when its record
+is written.
+
+LOAD_HIGH is updated on every cycle, in every mode, from the load of the
+cycle before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - load
+     - LOAD_HIGH
+   * - above 256 · HIGH
+     - set
+   * - below 256 · LOW
+     - clear
+   * - otherwise
+     - unchanged
+
+LOAD_HIGH is clear after reset. The load includes a job from the fourth
+cycle after RING_HEAD advances past it, an RE passed to an engine from the
+second cycle after, and a credit change from the second cycle after.
+LOAD_HIGH follows a load change on the next cycle. With the reset values
+(LOW 16, HIGH 64) a second engine is added when more than 16,384 engine
+cycles are waiting, for example more than 4,096 REs at K = 8, and removed
+when fewer than 4,096 are waiting. If LOW is above HIGH, a load between
+them sets LOAD_HIGH.
+
+Quiesce
+~~~~~~~
+
+The engine count and the DFT-spread path never change under work. Removing
+an engine is a quiesce:
+
+#. the dispatcher stops giving the engine vectors, and ENGINES drops at
+   once;
+#. the engine passes on the vectors it already holds;
+#. on the edge that ends the first cycle in which it holds nothing, its
+   gate closes (if GATE_EN is set) and the quiesce ends.
+
+Adding an engine is a reopen: its gate opens, and on the edge after the
+gate's registered open state is high the dispatcher may feed it again and
+ENGINES rises. QUIESCE is high from the first cycle of a quiesce or reopen
+until the cycle after it ends. It rises at most two cycles after a PM_CTRL
+write that changes the engine count, or after LOAD_HIGH changes in mode 0.
+A change requested while a quiesce or reopen is in progress waits for it to
+end.
+
+The quiesce bound counts the cycles of a quiesce or reopen in which the
+unit holds nothing. There are at most 2 of them, so a reopen takes at most
+2 cycles and a quiesce ends at most 1 cycle after the drain. The drain
+itself lasts as long as the unit's output takes the work it holds. For an
+engine this is its last vector's latency (see the K-best engine array
+unit), plus any time the list output of the block is held back by the
+memory write port.
+
+The DFT-spread path (aly_idft and aly_white) is handled the same way, as one
+pair. It is fed (DFTS_ON set) while any context holds a valid DFT-spread job,
+and it is quiesced when the last such record has been written. DFT-spread
+items of a job wait for DFTS_ON. In builds without DFT-spread, DFTS_ON reads
+zero and the pair has no gates.
+
+Operand isolation
+~~~~~~~~~~~~~~~~~
+
+Between jobs and during a job, datapath registers load only when they take
+new data. The operand registers of layers at or above a job's LAYERS, of
+antennas at or above NUM_ANTENNAS and of tree levels at or above
+2 · LAYERS never load while that job's data passes, so they do not toggle.
+The measured enable activity of the K-best engines, aly_qr and aly_idft is
+reported by the top-level tests (see the power manager unit for how it is
+counted).
 
 Performance
 -----------

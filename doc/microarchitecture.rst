@@ -123,7 +123,8 @@ Every unit except aly_cfg and aly_pm runs on its own gated clock from
 
 ``aly_pm`` opens a unit's gate when an input valid of the unit is high and
 closes it after PM_IDLE cycles in which ``busy`` and every input valid were
-low. Because ready is qualified by the registered open state, no handshake
+low. A unit that ``aly_pm`` has stopped feeding (engine 1, or the
+DFT-spread pair) is closed as soon as it holds nothing. Because ready is qualified by the registered open state, no handshake
 completes on an edge that the unit does not see.
 
 Unit ports
@@ -199,7 +200,7 @@ aly_cfg (ungated):
      - out
      -
      - PM_CTRL, PM_IDLE and PM_THRESH fields
-   * - ``pm_cfg_gate_open``, ``pm_cfg_engines_active``, ``pm_cfg_quiesce``
+   * - ``pm_cfg_gate_open``, ``pm_cfg_engines_active``, ``pm_cfg_quiesce``, ``pm_all_dfts_enable``, ``pm_cfg_load_high``
      - in
      -
      - PM_STATUS fields
@@ -234,9 +235,11 @@ aly_wr: ``cfg_all_job``, ``cfg_wr_comp_base``, ``cfg_wr_comp_slot``, input
 ``llr_wr``, the AW, W and B channels of ``m_axi``, output
 ``wr_cfg_done_valid`` and ``wr_cfg_done``. Parameter ``NUM_LAYERS``.
 
-aly_pm: ``clk``, ``rst_n``, ``test_en``, the PM fields of aly_cfg, one wake
-(input valid) and one busy bit per gated unit, and per gated unit the gated
-clock and ``gate_open``; ``pm_array_engine_enable``.
+aly_pm: ``clk``, ``rst_n``, ``test_en``, the PM fields of aly_cfg,
+``cfg_all_job``, ``cfg_all_ctx_busy``, ``cfg_rd_credit``, the observed
+``qr_disp`` handshake and header, one wake (input valid) and one busy bit per
+gated unit, and per gated unit the gated clock and ``gate_open``;
+``pm_array_engine_enable`` and ``pm_all_dfts_enable``.
 
 Shared arithmetic blocks
 ------------------------

@@ -79,11 +79,21 @@
 #define ALY_PM_ENGINES_ONE 1u
 #define ALY_PM_ENGINES_ALL 2u
 #define ALY_PM_GATE_EN (1u << 4)
+#define ALY_PM_ENGINE_MODE(v) ((v) & 0x3u)
+
+/* PM_THRESH, in units of 256 engine cycles (one K-best vector costs K/2) */
+#define ALY_PM_THRESH(low, high) \
+  (((uint32_t)(low) & 0xFFFFu) | (((uint32_t)(high) & 0xFFFFu) << 16))
+#define ALY_PM_THRESH_LOW(v) ((v) & 0xFFFFu)
+#define ALY_PM_THRESH_HIGH(v) (((v) >> 16) & 0xFFFFu)
+#define ALY_PM_THRESH_UNIT 256u
 
 /* PM_STATUS */
 #define ALY_PM_STATUS_GATES(v) ((v) & 0x3FFu)
 #define ALY_PM_STATUS_ENGINES(v) (((v) >> 16) & 0x3u)
 #define ALY_PM_STATUS_QUIESCE (1u << 20)
+#define ALY_PM_STATUS_DFTS_ON (1u << 21)
+#define ALY_PM_STATUS_LOAD_HIGH (1u << 22)
 
 /* descriptor word 0 */
 #define ALY_D0_MODE_DFTS (1u << 0)
