@@ -731,10 +731,10 @@ cycle before:
    * - otherwise
      - unchanged
 
-LOAD_HIGH is clear after reset. The load includes a job from the fourth
-cycle after RING_HEAD advances past it, an RE passed to an engine from the
-second cycle after, and a credit change from the second cycle after.
-LOAD_HIGH follows a load change on the next cycle. With the reset values
+LOAD_HIGH is clear after reset. It reflects a job start on the 7th rising
+edge after RING_HEAD advances past the job, an RE on the 5th edge after the
+K-best array takes it, and an INPUT_CREDIT change on the 2nd edge after the
+change. With the reset values
 (LOW 16, HIGH 64) a second engine is added when more than 16,384 engine
 cycles are waiting, for example more than 4,096 REs at K = 8, and removed
 when fewer than 4,096 are waiting. If LOW is above HIGH, a load between
@@ -754,9 +754,10 @@ an engine is a quiesce:
 
 Adding an engine is a reopen: its gate opens, and on the edge after the
 gate's registered open state is high the dispatcher may feed it again and
-ENGINES rises. QUIESCE is high from the first cycle of a quiesce or reopen
-until the cycle after it ends. It rises at most two cycles after a PM_CTRL
-write that changes the engine count, or after LOAD_HIGH changes in mode 0.
+ENGINES rises. QUIESCE is high while a quiesce or reopen is in progress
+and falls on the edge that ends it. It rises on the first edge after a PM_CTRL
+write that changes the engine count takes effect, or after LOAD_HIGH changes
+in mode 0.
 A change requested while a quiesce or reopen is in progress waits for it to
 end.
 

@@ -7,6 +7,7 @@ rtl/checkers/aly_lin_checker.sv
 rtl/checkers/aly_llr_checker.sv
 rtl/checkers/aly_mmse_checker.sv
 rtl/checkers/aly_pm_checker.sv
+rtl/checkers/aly_pm_load_checker.sv
 rtl/checkers/aly_qr_checker.sv
 rtl/checkers/aly_ram_checker.sv
 rtl/checkers/aly_rd_checker.sv

@@ -17,6 +17,8 @@ rtl/cfg/aly_cfg_port.sv
 rtl/cfg/aly_cfg_ring.sv
 rtl/pm/aly_pm.sv
 rtl/pm/aly_pm_gate.sv
+rtl/pm/aly_pm_load.sv
+rtl/pm/aly_pm_quiesce.sv
 rtl/rd/aly_rd.sv
 rtl/rd/aly_rd_chan.sv
 rtl/rd/aly_rd_chan_cursor.sv

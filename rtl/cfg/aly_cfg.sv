@@ -69,7 +69,9 @@ module aly_cfg
     output logic [   PM_THRESH_W-1:0] cfg_pm_thresh_high,
     input  logic [     NUM_GATED-1:0] pm_cfg_gate_open,
     input  logic [ENGINE_COUNT_W-1:0] pm_cfg_engines_active,
-    input  logic                      pm_cfg_quiesce
+    input  logic                      pm_cfg_quiesce,
+    input  logic                      pm_all_dfts_enable,
+    input  logic                      pm_cfg_load_high
 );
 
   localparam int unsigned WORD_ADDR_W = AXIL_ADDR_W - 2;
@@ -126,6 +128,13 @@ module aly_cfg
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_ABORT = 1;
   localparam int unsigned PM_GATE_EN = 4;
+  localparam logic [ENGINE_MODE_W-1:0] ENGINE_MODE_ALL = 2'd2;
+
+  // PM_STATUS bits
+  localparam int unsigned PM_STATUS_ENGINES = 16;
+  localparam int unsigned PM_STATUS_QUIESCE = 20;
+  localparam int unsigned PM_STATUS_DFTS_ON = 21;
+  localparam int unsigned PM_STATUS_LOAD_HIGH = 22;
 
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {
     16'(PRB_LIMIT),
@@ -192,6 +201,7 @@ module aly_cfg
   logic [LLR_CLIP_W-1:0] llr_clip_q;
   logic [ENGINE_MODE_W-1:0] engine_mode_q;
   logic gate_en_q;
+  logic [ENGINE_MODE_W-1:0] engine_mode_write;
   logic [PM_IDLE_W-1:0] pm_idle_q;
   logic [PM_THRESH_W-1:0] thresh_low_q;
   logic [PM_THRESH_W-1:0] thresh_high_q;
@@ -368,6 +378,10 @@ module aly_cfg
   assign new_comp_rd = port_regs_write_data[COMP_PTR_W-1:0];
   assign comp_rd_accept = (new_comp_rd - comp_rd_q) <= (jobs_regs_comp_wr - comp_rd_q);
 
+  // store ENGINE_MODE 3 as 2
+  assign engine_mode_write = (port_regs_write_data[ENGINE_MODE_W-1:0] == '1) ? ENGINE_MODE_ALL :
+      port_regs_write_data[ENGINE_MODE_W-1:0];
+
   // control registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,7 +417,7 @@ module aly_cfg
         end
         REG_LLR_CLIP: llr_clip_q <= port_regs_write_data[LLR_CLIP_W-1:0];
         REG_PM_CTRL: begin
-          engine_mode_q <= port_regs_write_data[ENGINE_MODE_W-1:0];
+          engine_mode_q <= engine_mode_write;
           gate_en_q <= port_regs_write_data[PM_GATE_EN];
         end
         REG_PM_IDLE: pm_idle_q <= port_regs_write_data[PM_IDLE_W-1:0];
@@ -518,8 +532,10 @@ module aly_cfg
       REG_PM_THRESH: regs_port_read_data = {thresh_high_q, thresh_low_q};
       REG_PM_STATUS: begin
         regs_port_read_data[NUM_GATED-1:0] = pm_cfg_gate_open;
-        regs_port_read_data[16+:ENGINE_COUNT_W] = pm_cfg_engines_active;
-        regs_port_read_data[20] = pm_cfg_quiesce;
+        regs_port_read_data[PM_STATUS_ENGINES+:ENGINE_COUNT_W] = pm_cfg_engines_active;
+        regs_port_read_data[PM_STATUS_QUIESCE] = pm_cfg_quiesce;
+        regs_port_read_data[PM_STATUS_DFTS_ON] = pm_all_dfts_enable;
+        regs_port_read_data[PM_STATUS_LOAD_HIGH] = pm_cfg_load_high;
       end
       default: regs_port_read_mapped = 1'b0;
     endcase

@@ -1,4 +1,4 @@
-// Idle-timed clock gate of one unit
+// Clock gate of one unit
 
 module aly_pm_gate #(
     localparam int unsigned PM_IDLE_W = 16
@@ -10,6 +10,9 @@ module aly_pm_gate #(
     input logic                 cfg_gate_en,
     input logic [PM_IDLE_W-1:0] cfg_idle,
 
+    input logic open_request,
+    input logic close_request,
+
     input  logic unit_wake,
     input  logic unit_busy,
     output logic unit_clk,
@@ -18,6 +21,8 @@ module aly_pm_gate #(
 
   logic open_q;
   logic [PM_IDLE_W-1:0] idle_count_q;
+  logic open_next;
+  logic [PM_IDLE_W-1:0] idle_count_next;
   logic active;
   logic idle_reached;
 
@@ -27,25 +32,40 @@ module aly_pm_gate #(
   // of the PM_IDLE-th one; zero behaves as one.
   assign idle_reached = ({1'b0, idle_count_q} + 1'b1) >= {1'b0, cfg_idle};
 
+  // next open state and idle count
+  always_comb begin
+    open_next = open_q;
+    idle_count_next = idle_count_q;
+    if (!cfg_gate_en || active || open_request) begin
+      open_next = 1'b1;
+      idle_count_next = '0;
+    end else if (close_request) begin
+      open_next = 1'b0;
+      idle_count_next = '0;
+    end else if (open_q) begin
+      if (idle_reached) begin
+        open_next = 1'b0;
+        idle_count_next = '0;
+      end else begin
+        idle_count_next = idle_count_q + 1'b1;
+      end
+    end
+  end
+
   // open state and idle count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b1;
+    end else if (open_next != open_q) begin
+      open_q <= open_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       idle_count_q <= '0;
-    end else begin
-      if (!cfg_gate_en || active) begin
-        open_q <= 1'b1;
-        if (idle_count_q != '0) begin
-          idle_count_q <= '0;
-        end
-      end else if (open_q) begin
-        if (idle_reached) begin
-          open_q <= 1'b0;
-          idle_count_q <= '0;
-        end else begin
-          idle_count_q <= idle_count_q + 1'b1;
-        end
-      end
+    end else if (idle_count_next != idle_count_q) begin
+      idle_count_q <= idle_count_next;
     end
   end
 

@@ -115,6 +115,8 @@ module aly_top
   logic [NUM_GATED-1:0] pm_cfg_gate_open;
   logic [1:0] pm_cfg_engines_active;
   logic pm_cfg_quiesce;
+  logic pm_cfg_load_high;
+  logic pm_all_dfts_enable;
 
   // streams
   logic rd_chan_valid;
@@ -214,10 +216,12 @@ module aly_top
       .cfg_pm_thresh_high      (cfg_pm_thresh_high),
       .pm_cfg_gate_open        (pm_cfg_gate_open),
       .pm_cfg_engines_active   (pm_cfg_engines_active),
-      .pm_cfg_quiesce          (pm_cfg_quiesce)
+      .pm_cfg_quiesce          (pm_cfg_quiesce),
+      .pm_all_dfts_enable      (pm_all_dfts_enable),
+      .pm_cfg_load_high        (pm_cfg_load_high)
   );
 
-  // clock gates
+  // clock gates, engine count and quiesce
   aly_pm #(
       .NUM_ENGINES(NUM_ENGINES),
       .DFTS_EN    (DFTS_EN)
@@ -228,14 +232,25 @@ module aly_top
       .cfg_pm_engine_mode    (cfg_pm_engine_mode),
       .cfg_pm_gate_en        (cfg_pm_gate_en),
       .cfg_pm_idle           (cfg_pm_idle),
+      .cfg_pm_thresh_low     (cfg_pm_thresh_low),
+      .cfg_pm_thresh_high    (cfg_pm_thresh_high),
+      .cfg_all_job           (cfg_all_job),
+      .cfg_all_ctx_busy      (cfg_all_ctx_busy),
+      .cfg_rd_credit         (cfg_rd_credit),
+      .qr_disp_valid         (qr_disp_valid),
+      .qr_disp_ready         (qr_disp_ready),
+      .qr_disp_ctx           (qr_disp_item.hdr.ctx),
+      .qr_disp_marker        (qr_disp_item.hdr.marker),
       .unit_wake             (unit_wake),
       .unit_busy             (unit_busy),
       .unit_clk              (unit_clk),
       .unit_gate_open        (unit_gate_open),
       .pm_array_engine_enable(pm_array_engine_enable),
+      .pm_all_dfts_enable    (pm_all_dfts_enable),
       .pm_cfg_gate_open      (pm_cfg_gate_open),
       .pm_cfg_engines_active (pm_cfg_engines_active),
-      .pm_cfg_quiesce        (pm_cfg_quiesce)
+      .pm_cfg_quiesce        (pm_cfg_quiesce),
+      .pm_cfg_load_high      (pm_cfg_load_high)
   );
 
   // wake on input valid; abort needs aly_rd awake to flush
