@@ -3,7 +3,9 @@
 module aly_lin_checker
   import aly_pkg::*;
 #(
-    parameter int unsigned NUM_LAYERS = LAYERS_MAX
+    parameter int unsigned NUM_LAYERS = LAYERS_MAX,
+    parameter int unsigned MC_W = BIAS_W + 16,
+    parameter int unsigned GC_W = GAIN_W + 16
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -18,7 +20,16 @@ module aly_lin_checker
     input pam_t     [LAYERS_MAX-1:0]             lin_disp_seed_im,
     input llr_t     [LAYERS_MAX-1:0][QM_MAX-1:0] lin_disp_llr,
     input logic                                  push,
-    input logic                                  out_ready
+    input logic                                  out_ready,
+    input job_t     [   NUM_CTX-1:0]             cfg_all_job,
+    input logic                                  stage0_valid,
+    input ctx_t                                  stage0_ctx,
+    input eq_cplx_t [LAYERS_MAX-1:0]             x_s0_q,
+    input bias_t    [LAYERS_MAX-1:0]             bias_s0_q,
+    input gain_t    [LAYERS_MAX-1:0]             gain_s0_q,
+    input eq_cplx_t [LAYERS_MAX-1:0]             x_s1_q,
+    input logic     [LAYERS_MAX-1:0][  MC_W-1:0] mc_s1_q,
+    input logic     [LAYERS_MAX-1:0][  GC_W-1:0] gc_s1_q
 );
 
   function automatic logic item_in_range(pam_t [LAYERS_MAX-1:0] seed_re,
@@ -77,5 +88,36 @@ module aly_lin_checker
       lin_disp_valid && lin_disp_marker |-> (lin_disp_llr == '0)
       && (lin_disp_seed_re == '0) && (lin_disp_seed_im == '0))
   else $error("aly_lin: marker with a payload");
+
+  // operand registers of absent layers never load
+  layer_count_t in_layers;
+  layer_count_t stage0_layers;
+
+  assign in_layers = cfg_all_job[mmse_lin_item.hdr.ctx].layers;
+  assign stage0_layers = cfg_all_job[stage0_ctx].layers;
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
+    a_absent_s0 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mmse_lin_valid && mmse_lin_ready && l >= int'(in_layers) |=> $stable(
+        x_s0_q[l]
+    ) && $stable(
+        bias_s0_q[l]
+    ) && $stable(
+        gain_s0_q[l]
+    ))
+    else $error("aly_lin: stage 0 operands of absent layer %0d loaded", l);
+
+    a_absent_s1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage0_valid && l >= int'(stage0_layers) |=> $stable(
+        x_s1_q[l]
+    ) && $stable(
+        mc_s1_q[l]
+    ) && $stable(
+        gc_s1_q[l]
+    ))
+    else $error("aly_lin: stage 1 operands of absent layer %0d loaded", l);
+  end
 
 endmodule

@@ -2,7 +2,16 @@
 
 module aly_llr_checker
   import aly_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 5,
+    parameter int unsigned SLOTS = LAYERS_MAX * QM_MAX,
+    parameter int unsigned LEVEL_BITS = QM_MAX / 2,
+    parameter int unsigned CAND_W = 26,
+    parameter int unsigned CLAMP_W = 19,
+    parameter int unsigned PRODUCT_W = 27,
+    parameter int unsigned KIND_W = 3,
+    parameter int unsigned LANE_W = DIST_W + 20 + LEVELS_MAX * LEVEL_BITS
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       gate_open,
@@ -15,7 +24,30 @@ module aly_llr_checker
     input logic       bypass_push,
     input logic       bypass_ready,
     input logic       bypass_pop,
-    input logic       bypass_valid
+    input logic       bypass_valid,
+
+    input logic                                                 issue_list,
+    input logic         [    LANES-1:0]                         chunk_lane_valid,
+    input logic         [    LANES-1:0][LANE_W-1:0]             lane_s1,
+    input logic                                                 advance,
+    input logic                                                 load_s2,
+    input logic                                                 load_s3,
+    input logic                                                 load_s4,
+    input logic                                                 load_s5,
+    input logic                                                 load_s6,
+    input layer_count_t                                         layers_s1,
+    input layer_count_t                                         layers_s2,
+    input layer_count_t                                         layers_s3,
+    input layer_count_t                                         layers_s4,
+    input layer_count_t                                         layers_s5,
+    input logic         [    LANES-1:0][ SLOTS-1:0]             lane_slot_bits_s2,
+    input logic         [    SLOTS-1:0][       1:0][CAND_W-1:0] quad_min_s3,
+    input logic         [    SLOTS-1:0]                         tail_bits_s3,
+    input logic         [    SLOTS-1:0][       1:0][CAND_W-1:0] acc_s4,
+    input logic signed  [  CLAMP_W-1:0]                         diff_s5          [SLOTS],
+    input logic         [    SLOTS-1:0][KIND_W-1:0]             kind_s5,
+    input logic signed  [PRODUCT_W-1:0]                         product_s6       [SLOTS],
+    input logic         [    SLOTS-1:0][KIND_W-1:0]             kind_s6
 );
 
   localparam int unsigned DEPTH = 16;
@@ -183,5 +215,75 @@ module aly_llr_checker
   a_depth :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= (PTR_W + 1)'(DEPTH - 1))
   else $error("aly_llr: checker queue overflow");
+
+  // operand registers of absent levels and layers never load
+  for (genvar j = 0; j < LANES; j++) begin : g_lane
+    for (genvar level = 0; level < LEVELS_MAX; level++) begin : g_level
+      a_absent_level_s1 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue_list && chunk_lane_valid[j] && level >= 2 * int'(array_llr_item.layers) |=>
+          $stable(
+          lane_s1[j][level*LEVEL_BITS+:LEVEL_BITS]
+      ))
+      else $error("aly_llr: lane %0d loaded bits of absent level %0d", j, level);
+    end
+  end
+
+  logic [SLOTS-1:0][  CLAMP_W-1:0] diff_s5_packed;
+  logic [SLOTS-1:0][PRODUCT_W-1:0] product_s6_packed;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      diff_s5_packed[slot] = diff_s5[slot];
+      product_s6_packed[slot] = product_s6[slot];
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    localparam int unsigned Position = slot / QM_MAX;
+
+    a_absent_s2 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advance && load_s2 && Position >= int'(layers_s1) |=> $stable(
+        lane_slot_bits_s2[0][slot]
+    ) && $stable(
+        lane_slot_bits_s2[LANES-1][slot]
+    ))
+    else $error("aly_llr: stage 2 loaded slot %0d of an absent layer", slot);
+
+    a_absent_s3 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advance && load_s3 && Position >= int'(layers_s2) |=> $stable(
+        quad_min_s3[slot]
+    ) && $stable(
+        tail_bits_s3[slot]
+    ))
+    else $error("aly_llr: stage 3 loaded slot %0d of an absent layer", slot);
+
+    a_absent_s4 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advance && load_s4 && Position >= int'(layers_s3) |=> $stable(
+        acc_s4[slot]
+    ))
+    else $error("aly_llr: stage 4 loaded slot %0d of an absent layer", slot);
+
+    a_absent_s5 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advance && load_s5 && Position >= int'(layers_s4) |=> $stable(
+        diff_s5_packed[slot]
+    ) && $stable(
+        kind_s5[slot]
+    ))
+    else $error("aly_llr: stage 5 loaded slot %0d of an absent layer", slot);
+
+    a_absent_s6 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advance && load_s6 && Position >= int'(layers_s5) |=> $stable(
+        product_s6_packed[slot]
+    ) && $stable(
+        kind_s6[slot]
+    ))
+    else $error("aly_llr: stage 6 loaded slot %0d of an absent layer", slot);
+  end
 
 endmodule

@@ -149,6 +149,15 @@ module aly_llr
     return result;
   endfunction
 
+  // slots of sorted positions below the layer count
+  function automatic logic [SLOTS-1:0] slot_used(layer_count_t layers);
+    logic [SLOTS-1:0] result;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      result[slot] = (slot / QM_MAX) < int'(layers) && (slot / QM_MAX) < NUM_LAYERS;
+    end
+    return result;
+  endfunction
+
   function automatic logic signed [CLAMP_W-1:0] clamp_diff(logic signed [DIFF_W-1:0] diff);
     logic [DIFF_W-CLAMP_W:0] upper;
     upper = diff[DIFF_W-1:CLAMP_W-1];
@@ -204,6 +213,14 @@ module aly_llr
   meta_t meta_s4;
   meta_t meta_s5;
   meta_t meta_s6;
+
+  // slots of present layers in each stage
+  logic [SLOTS-1:0] used_s1;
+  logic [SLOTS-1:0] used_s2;
+  logic [SLOTS-1:0] used_s3;
+  logic [SLOTS-1:0] used_s4;
+  logic [SLOTS-1:0] used_s5;
+  logic [LANES-1:0][SLOTS-1:0] lane_bits_s1;
 
   // datapath registers
   logic [LANES-1:0] lane_ok_s1;
@@ -352,9 +369,26 @@ module aly_llr
     for (int j = 0; j < LANES; j++) begin
       if (issue_list && chunk_lane_valid[j]) begin
         lane_s1[j].distance <= chunk_entry[j].distance;
-        lane_s1[j].energy <= chunk_energy[j];
-        lane_s1[j].bits <= chunk_bits[j];
+        lane_s1[j].energy   <= chunk_energy[j];
       end
+      for (int level = 0; level < LEVELS_MAX; level++) begin
+        if (issue_list && chunk_lane_valid[j] && in_level_used[level]) begin
+          lane_s1[j].bits[level] <= chunk_bits[j][level];
+        end
+      end
+    end
+  end
+
+  // present-layer slots per stage
+  assign used_s1 = slot_used(meta_s1.layers);
+  assign used_s2 = slot_used(meta_s2.layers);
+  assign used_s3 = slot_used(meta_s3.layers);
+  assign used_s4 = slot_used(meta_s4.layers);
+  assign used_s5 = slot_used(meta_s5.layers);
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      lane_bits_s1[j] = slot_bits(lane_s1[j].bits, meta_s1.layers);
     end
   end
 
@@ -375,7 +409,11 @@ module aly_llr
       if (advance && valid_s1 && !pass_s1 && lane_ok_s1[j]) begin
         lane_metric_s2[j] <= metric_t'({1'b0, lane_s1[j].distance}) -
             metric_t'({1'b0, lane_s1[j].energy[0]}) - metric_t'({1'b0, lane_s1[j].energy[1]});
-        lane_slot_bits_s2[j] <= slot_bits(lane_s1[j].bits, meta_s1.layers);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (advance && valid_s1 && !pass_s1 && lane_ok_s1[j] && used_s1[slot]) begin
+          lane_slot_bits_s2[j][slot] <= lane_bits_s1[j][slot];
+        end
       end
     end
   end
@@ -413,12 +451,18 @@ module aly_llr
       meta_s3 <= meta_s2;
     end
     if (advance && valid_s2 && !pass_s2) begin
-      quad_min_s3 <= quad_min;
-      tail_ok_s3  <= lane_ok_s2[LANES-1];
+      tail_ok_s3 <= lane_ok_s2[LANES-1];
     end
     if (advance && valid_s2 && !pass_s2 && lane_ok_s2[LANES-1]) begin
       tail_metric_s3 <= lane_metric_s2[LANES-1];
-      tail_bits_s3   <= lane_slot_bits_s2[LANES-1];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (advance && valid_s2 && !pass_s2 && used_s2[slot]) begin
+        quad_min_s3[slot] <= quad_min[slot];
+      end
+      if (advance && valid_s2 && !pass_s2 && lane_ok_s2[LANES-1] && used_s2[slot]) begin
+        tail_bits_s3[slot] <= lane_slot_bits_s2[LANES-1][slot];
+      end
     end
   end
 
@@ -442,7 +486,7 @@ module aly_llr
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int v = 0; v < 2; v++) begin
-        if (advance && valid_s3 && !pass_s3) begin
+        if (advance && valid_s3 && !pass_s3 && used_s3[slot]) begin
           acc_s4[slot][v] <= first_s3 ? chunk_min[slot][v] :
               cand_min(acc_s4[slot][v], chunk_min[slot][v]);
         end
@@ -460,7 +504,7 @@ module aly_llr
       scale_s5 <= cfg_all_job[meta_s4.hdr.ctx].llr_scale;
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (advance && done_s4 && !pass_s4) begin
+      if (advance && done_s4 && !pass_s4 && used_s4[s]) begin
         kind_s5[s].both <= acc_s4[s][0].ok && acc_s4[s][1].ok;
         kind_s5[s].clip_pos <= acc_s4[s][0].ok && !acc_s4[s][1].ok;
         kind_s5[s].clip_neg <= !acc_s4[s][0].ok && acc_s4[s][1].ok;
@@ -476,7 +520,7 @@ module aly_llr
       meta_s6 <= meta_s5;
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (advance && valid_s5 && !pass_s5) begin
+      if (advance && valid_s5 && !pass_s5 && used_s5[s]) begin
         kind_s6[s] <= kind_s5[s];
         product_s6[s] <= PRODUCT_W'(diff_s5[s]) * PRODUCT_W'(signed'({1'b0, scale_s5}));
       end
