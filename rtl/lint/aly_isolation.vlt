@@ -1,0 +1,10 @@
+`verilator_config
+// The step checker reads only the marker and layer count of the meta, and the
+// last step has no column pairs, so some of its copies are unread there.
+lint_off -rule UNUSEDSIGNAL -file "*aly_qr_step_checker.sv"
+// The Gram checker sees whole column and product arrays but checks only the
+// lanes of antennas the build lacks.
+lint_off -rule UNUSEDSIGNAL -file "*aly_mmse_gram_checker.sv"
+// The aly_lin checker sees every layer lane and checks those of the build.
+lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s0_q*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s1_q*"
