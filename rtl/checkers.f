@@ -1,3 +1,4 @@
+rtl/checkers/aly_activity_counter.sv
 rtl/checkers/aly_cfg_checker.sv
 rtl/checkers/aly_fifo_checker.sv
 rtl/checkers/aly_kb_array_checker.sv
@@ -6,9 +7,11 @@ rtl/checkers/aly_kb_level_checker.sv
 rtl/checkers/aly_lin_checker.sv
 rtl/checkers/aly_llr_checker.sv
 rtl/checkers/aly_mmse_checker.sv
+rtl/checkers/aly_mmse_gram_checker.sv
 rtl/checkers/aly_pm_checker.sv
 rtl/checkers/aly_pm_load_checker.sv
 rtl/checkers/aly_qr_checker.sv
+rtl/checkers/aly_qr_step_checker.sv
 rtl/checkers/aly_ram_checker.sv
 rtl/checkers/aly_rd_checker.sv
 rtl/checkers/aly_stream_fork_checker.sv
@@ -21,5 +24,6 @@ rtl/checkers/aly_llr_bind.sv
 rtl/checkers/aly_mmse_bind.sv
 rtl/checkers/aly_pm_bind.sv
 rtl/checkers/aly_qr_bind.sv
+rtl/checkers/aly_qr_activity_bind.sv
 rtl/checkers/aly_rd_bind.sv
 rtl/checkers/aly_wr_bind.sv

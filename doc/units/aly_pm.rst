@@ -257,9 +257,27 @@ implements these rules for the job whose data is in the stage:
 * lanes of list entries that are not valid never load.
 
 A lane that is not loaded keeps its old value, which no later stage reads
-for that job. The bound checkers of aly_qr, aly_mmse, aly_lin and aly_llr
-assert the layer and antenna rules on the lanes that the checker can see
-(see Known limitations), and the aly_kb checkers assert the level rule.
+for that job. Each check below asserts that the registers keep their value
+on every edge on which their stage loads an item whose job lacks the lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - registers checked
+     - checker
+   * - aly_lin
+     - stage 0 and stage 1 operands per layer
+     - ``aly_lin_checker``
+   * - aly_llr
+     - symbol bits per tree level, and every per-slot register of stages 2 to 6 per sorted position
+     - ``aly_llr_checker``
+   * - aly_qr
+     - norm and cross products, norm sums and rounded norms per column of every step
+     - ``aly_qr_step_checker``
+   * - aly_mmse
+     - Gram products per antenna
+     - ``aly_mmse_gram_checker``
 
 Target 4 measurement
 --------------------
@@ -316,6 +334,15 @@ Known limitations
 * The DFT-spread pair's quiesce is built only in builds with ``DFTS_EN`` set,
   and neither shipped build sets it, so it has not been simulated.
 * Paced jobs count through INPUT_CREDIT at the K = 8 cost, whatever their K.
+* In every aly_qr step, the cross sums and Gram entries of a column pair
+  load whenever the item is active, including pairs with a column beyond
+  the job's layer count. Their checks are compiled only with
+  ``ALY_CHECK_QR_PAIRS`` defined.
+* In the small build, the column buffer of aly_mmse's Gram stage loads all
+  eight antenna lanes of a column, four of them absent. The check is
+  compiled only with ``ALY_CHECK_MMSE_ANTENNAS`` defined.
+* The rotator of aly_qr and the stages of aly_mmse after the Gram products
+  have no isolation checks.
 
 Checker
 -------

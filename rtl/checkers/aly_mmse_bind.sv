@@ -34,3 +34,18 @@ bind aly_mmse aly_mmse_checker #(
     .apply_valid       (apply_valid),
     .out_ready         (out_ready)
 );
+
+bind aly_mmse_gram aly_mmse_gram_checker #(
+    .NUM_LAYERS  (NUM_LAYERS),
+    .NUM_ANTENNAS(NUM_ANTENNAS),
+    .UNITS       (UNITS),
+    .PRODUCT_W   (PRODUCT_W)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .column_accept(column_accept),
+    .column_layer (column_layer),
+    .column_q     (column_q),
+    .issue_valid  ({issue_tag[1].valid, issue_tag[0].valid}),
+    .product_s1_q (product_s1_q)
+);

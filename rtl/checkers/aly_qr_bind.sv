@@ -29,3 +29,26 @@ bind aly_qr aly_qr_checker #(
     .step_last       (step_last),
     .result_count    (u_result.count_q)
 );
+
+bind aly_qr_step aly_qr_step_checker #(
+    .STEP   (STEP),
+    .WORKING(WORKING),
+    .PAIRS  (PAIRS)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_first    (in_first),
+    .in_meta     (in_meta),
+    .g1_valid_q  (g1_valid_q),
+    .g1_last_q   (g1_last_q),
+    .g2_done_q   (g2_done_q),
+    .norm_prod_g1(norm_prod_g1),
+    .cross_re_g1 (cross_re_g1),
+    .cross_im_g1 (cross_im_g1),
+    .norm_acc_g2 (norm_acc_g2),
+    .cross_re_g2 (cross_re_g2),
+    .cross_im_g2 (cross_im_g2),
+    .norm_s1     (norm_s1),
+    .gram_s1     (gram_s1)
+);

@@ -101,7 +101,7 @@ module aly_qr_checker
       step_valid[0] && step_first[0] |-> since_start_q >= 4'(DECOMP_INTERVAL))
   else $error("aly_qr: decompositions started closer than the interval");
 
-  for (genvar step = 0; step <= NUM_LAYERS; step++) begin : g_step
+  for (genvar step = 0; step <= NUM_LAYERS; step++) begin : g_step_beats
     logic [3:0] beat_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -212,5 +212,65 @@ module aly_qr_checker
           real'(rotate_cycles_q) / real'(cycles_q));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Target 4 activity
+
+  // The counters sit in every flop-holding block of the unit; this sums them
+  // and adds the unit's own start flop, which loads on every edge.
+  localparam longint unsigned RUN_BITS = 1;
+
+  longint unsigned run_enable_bits_q;
+  longint unsigned step_enable_bits[NUM_LAYERS];
+  longint unsigned step_flop_bits[NUM_LAYERS];
+  longint unsigned enable_bits;
+  longint unsigned flop_bits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_enable_bits_q <= 0;
+    end else begin
+      run_enable_bits_q <= run_enable_bits_q + RUN_BITS;
+    end
+  end
+
+  for (genvar step = 0; step < NUM_LAYERS; step++) begin : g_step_activity
+    assign step_enable_bits[step] = g_step[step].u_step.u_activity.enable_bits_q +
+        g_step[step].u_step.u_update.u_activity.enable_bits_q +
+        g_step[step].u_step.u_rsqrt.u_activity.enable_bits_q +
+        g_step[step].u_step.u_meta_fifo.u_activity.enable_bits_q +
+        g_step[step].u_step.u_row_ram.u_activity.enable_bits_q;
+    assign step_flop_bits[step] = g_step[step].u_step.u_activity.flop_bits +
+        g_step[step].u_step.u_update.u_activity.flop_bits +
+        g_step[step].u_step.u_rsqrt.u_activity.flop_bits +
+        g_step[step].u_step.u_meta_fifo.u_activity.flop_bits +
+        g_step[step].u_step.u_row_ram.u_activity.flop_bits;
+  end
+
+  always_comb begin
+    enable_bits = run_enable_bits_q + u_front.u_activity.enable_bits_q +
+        u_result.u_activity.enable_bits_q + u_result.u_result_ram.u_activity.enable_bits_q +
+        u_rotate.u_activity.enable_bits_q + u_rotate.u_tri_fifo.u_activity.enable_bits_q +
+        u_rotate.u_head_fifo.u_activity.enable_bits_q;
+    flop_bits = RUN_BITS + u_front.u_activity.flop_bits + u_result.u_activity.flop_bits +
+        u_result.u_result_ram.u_activity.flop_bits + u_rotate.u_activity.flop_bits +
+        u_rotate.u_tri_fifo.u_activity.flop_bits + u_rotate.u_head_fifo.u_activity.flop_bits;
+    for (int step = 0; step < NUM_LAYERS; step++) begin
+      enable_bits += step_enable_bits[step];
+      flop_bits += step_flop_bits[step];
+    end
+  end
+
+`ifdef ALY_ACTIVITY
+  import "DPI-C" function void aly_activity_report(
+    input string unit,
+    input longint unsigned enable_bits,
+    input longint unsigned flop_bits
+  );
+
+  final begin
+    aly_activity_report("aly_qr", enable_bits, flop_bits);
+  end
+`endif
 
 endmodule

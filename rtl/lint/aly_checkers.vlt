@@ -8,3 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_mmse_gram_checker.sv"
 // The aly_lin checker sees every layer lane and checks those of the build.
 lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s0_q*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s1_q*"
+// Enable counters are bound to every FIFO, RAM and rsqrt, and only the
+// counted units' checkers read them.
+lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*flop_bits*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*enable_bits_q*"
