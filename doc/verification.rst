@@ -179,8 +179,11 @@ beat before all its records have credit.
 Measurements
 ~~~~~~~~~~~~
 
-The ``perf_`` tests print a ``RESULT`` line. They fail only on a functional
-mismatch, never on the figure itself.
+The ``perf_`` tests print a ``RESULT`` line and then fail if the figure
+misses its requirement, after every LLR byte and record has been checked, so
+a run that is both slow and wrong reports its mismatches too. A missed
+target is listed as a known failure, and its limit is never changed to suit
+a result.
 
 .. list-table::
    :header-rows: 1

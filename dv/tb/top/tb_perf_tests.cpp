@@ -14,6 +14,13 @@ const uint64_t SLOT_BUDGET = 166500;
 const uint64_t SYMBOL_CYCLES = 11893;
 const uint64_t CP_LATENCY_BUDGET = 3000;
 
+// Fail a missed target after the functional checks, so a run that misses
+// its figure still reports every data mismatch first.
+void require_target(Tb& tb, bool met, const std::string& message) {
+  ++tb.checks;
+  if (!met) tb.fail(message);
+}
+
 void require_large(Tb& tb) {
   tb.check(tb.build.layers == 4 && tb.build.engines == 2 && tb.build.kbest_max == 16,
            "the targets are stated for the large build only");
@@ -64,6 +71,9 @@ void target1(Tb& tb, int kbest, uint32_t engine_mode, const char* label) {
          (unsigned long long)SLOT_BUDGET, cycles <= SLOT_BUDGET ? "met" : "MISSED");
   driver.run_until_idle(100000);
   report_counts(tb, driver.checked, driver.llr_bytes_checked);
+  require_target(tb, cycles <= SLOT_BUDGET,
+                 format("target 1 missed: %llu cycles against %llu", (unsigned long long)cycles,
+                        (unsigned long long)SLOT_BUDGET));
 }
 
 }  // namespace
@@ -167,6 +177,9 @@ void paced_slots(Tb& tb, const PacedRun& run) {
          (unsigned long long)(total / ends.size()), (unsigned long long)run.budget,
          worst <= run.budget ? "met" : "MISSED", (unsigned long long)pacer.max_lag);
   report_counts(tb, driver.checked, driver.llr_bytes_checked);
+  require_target(tb, worst <= run.budget,
+                 format("target 2 missed: worst symbol %llu cycles against %llu",
+                        (unsigned long long)worst, (unsigned long long)run.budget));
 }
 
 }  // namespace
