@@ -10,8 +10,6 @@
 
 namespace tb {
 
-namespace {
-
 uint32_t random_comp_base(Tb& tb) {
   return 0x08000000u + 32u * (uint32_t)tb.uniform(0, 4095);
 }
@@ -80,6 +78,8 @@ void report(Tb& tb, Driver& driver) {
   for (const auto& bin : driver.covered) bins += " " + bin;
   tb.note("covered:" + bins);
 }
+
+namespace {
 
 // Applies one descriptor fault that fails the given field code.
 void apply_fault(Tb& tb, Job& job, int code) {
@@ -568,6 +568,68 @@ void test_job_write_error(Tb& tb) {
   report(tb, driver);
 }
 
+// Abort whatever is in flight with ENABLE clear, check the abort's outcome,
+// then run the kept jobs and one queued during the abort to completion.
+void abort_and_check(Tb& tb, Driver& driver, Allocator& allocator,
+                     const RandomJobOptions& options) {
+  driver.abort_mode = true;
+  const uint32_t tail_at_abort = driver.tail;
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
+  const bool late = tb.chance(50);
+  if (late) {
+    auto late_jobs = random_jobs(tb, allocator, 1, options);
+    driver.submit(late_jobs);
+  }
+  const bool done = tb.wait_for(
+      [&] { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }, 400000);
+  tb.check(done, "ABORT_DONE not set");
+  const uint32_t status = tb.axil.rd(ALY_REG_STATUS);
+  tb.check((status & (ALY_STATUS_ABORTING | ALY_STATUS_BUSY)) == 0,
+           format("STATUS 0x%08x after ABORT_DONE", status));
+  tb.check(tb.axil.rd(ALY_REG_INPUT_CREDIT) == 0, "credit not cleared by the abort");
+  const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD);
+  tb.check(head == tail_at_abort,
+           format("RING_HEAD %u after the abort, the tail was %u", head, tail_at_abort));
+  tb.check(tb.axil.rd(ALY_REG_RING_TAIL) == driver.tail,
+           "a RING_TAIL write made during the abort was lost");
+
+  // jobs past JOB_SEQ were dropped and wrote nothing
+  Job late_job;
+  if (late) {
+    late_job = driver.pending.back();
+    driver.pending.pop_back();
+  }
+  const uint32_t started = tb.axil.rd(ALY_REG_JOB_SEQ);
+  std::deque<Job> kept;
+  for (auto& job : driver.pending) {
+    if (job.seq < started) {
+      kept.push_back(job);
+      continue;
+    }
+    for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
+      const uint32_t base = job.desc[ALY_DESC_LLR_BASE0 + c];
+      for (uint32_t i = 0; i < llr_stream_bytes(job.spec, c); ++i)
+        tb.check(tb.mem.write_count(base + i) == 0,
+                 format("dropped job seq %u wrote LLR byte %u", job.seq, i));
+    }
+  }
+  tb.note(format("abort: %zu of %zu jobs started%s", kept.size(), driver.pending.size(),
+                 late ? ", one queued during the abort" : ""));
+  driver.pending = kept;
+  driver.next_seq = started;
+  driver.run_until_idle(100000);
+  driver.abort_mode = false;
+  tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
+
+  // the job queued during the abort runs once ENABLE is set again
+  if (late) {
+    late_job.seq = driver.next_seq++;
+    driver.pending.push_back(late_job);
+  }
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  driver.run_until_idle(2000000);
+}
+
 // abort at random points, then a clean job
 static void abort_rounds(Tb& tb, bool dfts) {
   tb.reset((int)tb.uniform(1, 30));
@@ -589,64 +651,7 @@ static void abort_rounds(Tb& tb, bool dfts) {
     driver.submit(jobs);
     tb.axil.wr(ALY_REG_INPUT_CREDIT, (uint32_t)tb.uniform(0, 100));
     tb.step((int)tb.uniform(0, round == 0 ? 100 : 4000));
-
-    // abort with ENABLE clear, then queue a job that must be kept
-    driver.abort_mode = true;
-    const uint32_t tail_at_abort = driver.tail;
-    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
-    const bool late = tb.chance(50);
-    if (late) {
-      auto late_jobs = random_jobs(tb, allocator, 1, options);
-      driver.submit(late_jobs);
-    }
-    const bool done = tb.wait_for(
-        [&] { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }, 400000);
-    tb.check(done, "ABORT_DONE not set");
-    const uint32_t status = tb.axil.rd(ALY_REG_STATUS);
-    tb.check((status & (ALY_STATUS_ABORTING | ALY_STATUS_BUSY)) == 0,
-             format("STATUS 0x%08x after ABORT_DONE", status));
-    tb.check(tb.axil.rd(ALY_REG_INPUT_CREDIT) == 0, "credit not cleared by the abort");
-    const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD);
-    tb.check(head == tail_at_abort,
-             format("RING_HEAD %u after the abort, the tail was %u", head, tail_at_abort));
-    tb.check(tb.axil.rd(ALY_REG_RING_TAIL) == driver.tail,
-             "a RING_TAIL write made during the abort was lost");
-
-    // jobs past JOB_SEQ were dropped and wrote nothing
-    Job late_job;
-    if (late) {
-      late_job = driver.pending.back();
-      driver.pending.pop_back();
-    }
-    const uint32_t started = tb.axil.rd(ALY_REG_JOB_SEQ);
-    std::deque<Job> kept;
-    for (auto& job : driver.pending) {
-      if (job.seq < started) {
-        kept.push_back(job);
-        continue;
-      }
-      for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
-        const uint32_t base = job.desc[ALY_DESC_LLR_BASE0 + c];
-        for (uint32_t i = 0; i < llr_stream_bytes(job.spec, c); ++i)
-          tb.check(tb.mem.write_count(base + i) == 0,
-                   format("dropped job seq %u wrote LLR byte %u", job.seq, i));
-      }
-    }
-    tb.note(format("abort: %zu of %zu jobs started%s", kept.size(), driver.pending.size(),
-                   late ? ", one queued during the abort" : ""));
-    driver.pending = kept;
-    driver.next_seq = started;
-    driver.run_until_idle(100000);
-    driver.abort_mode = false;
-    tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
-
-    // the job queued during the abort runs once ENABLE is set again
-    if (late) {
-      late_job.seq = driver.next_seq++;
-      driver.pending.push_back(late_job);
-    }
-    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
-    driver.run_until_idle(2000000);
+    abort_and_check(tb, driver, allocator, options);
 
     // a clean job after the abort
     auto clean = random_jobs(tb, allocator, 1, options);

@@ -4,8 +4,20 @@
 #define TB_TESTS_H
 
 #include "tb_env.h"
+#include "tb_jobs.h"
 
 namespace tb {
+
+// helpers shared by the test files
+uint32_t random_comp_base(Tb& tb);
+void randomize_memory_timing(Tb& tb, int wait_percent);
+void watch_done_order(Tb& tb, Driver& driver);
+void run_jobs(Tb& tb, Driver& driver, std::vector<Job>& jobs, int batch_max, uint64_t limit);
+std::vector<Job> random_jobs(Tb& tb, Allocator& allocator, int count,
+                             const RandomJobOptions& options);
+void report(Tb& tb, Driver& driver);
+void abort_and_check(Tb& tb, Driver& driver, Allocator& allocator,
+                     const RandomJobOptions& options);
 
 void test_reg_id(Tb& tb);
 void test_reg_reset_values(Tb& tb);
@@ -33,6 +45,14 @@ void test_job_abort_dfts(Tb& tb);
 void test_job_reset_traffic(Tb& tb);
 void test_job_paced(Tb& tb);
 void test_job_light_load(Tb& tb);
+
+void test_pm_gates(Tb& tb);
+void test_job_paced_credit(Tb& tb);
+void test_job_reconfig(Tb& tb);
+void test_job_mod_k_change(Tb& tb);
+void test_job_abort_busy(Tb& tb);
+void test_job_reset_quiesce(Tb& tb);
+void test_job_layers(Tb& tb);
 
 void report_counts(Tb& tb, int jobs, int bytes);
 void test_perf_target1_k8(Tb& tb);
