@@ -209,12 +209,36 @@ a result.
      - as ``perf_target2`` in DFT-spread mode; an even seed runs LTE-A 4 x
        1,200 at 64-QAM, an odd seed NR 1 x 3,240 at 256-QAM
      - as above, against 20,000
+   * - ``perf_target1_k16_auto``
+     - as ``perf_target1_k16`` with ENGINE_MODE 0 (load-driven) and the reset
+       thresholds
+     - as ``perf_target1_k8``
+   * - ``perf_target4``
+     - four paced slots of the one-third load of ``units/aly_pm.rst``: 91 PRB,
+       12 data symbols, 4 layers, 256-QAM, K = 8, ENGINE_MODE 0, GATE_EN set,
+       PM_IDLE 16, 10% wait states; an even seed runs G = 2, an odd seed
+       G = 12
+     - per counted unit, enable_bits / (FLOP_BITS · cycles), against 40%
 
 Air time is 11,893 cycles per NR symbol and 23,786 per LTE-A symbol, with 14
 symbols per slot or subframe. Symbols 2 and 11 (NR) or 3 and 10 (LTE-A) are
 left empty for DMRS, and the REs of a symbol arrive evenly over it. A paced
 run fails if any RE beat is accepted more than 128 beats (the RE staging
 buffer of ``aly_rd``) after its own arrival.
+
+In ``perf_target4`` every record of data symbol s of a slot arrives and is
+credited at cycle 11,893 · s after the slot starts, and the slots follow
+each other every 14 symbol periods. The cycle count runs from the release of
+reset to the end of the fourth slot, so it includes about 300 cycles of
+register setup before the first slot. The bound checkers of the engines,
+``aly_qr`` and ``aly_idft`` report their counts through
+``aly_activity_report`` (DPI-C) from their ``final`` blocks, which the
+testbench runs once at the end of the test. ``build.sh`` defines
+``ALY_ACTIVITY`` for this. The engines count as one unit, their enable bits
+and flop bits summed. A unit that never reports counts as not measured, and
+the test then fails with that reason, as it does when any unit is above
+40%. ``aly_idft`` is not part of the top level in this release, so its
+figure cannot be measured and the test fails for that reason alone.
 
 ``+wait=PERCENT`` replaces a measurement's wait states. It shows that the
 staging check can fail: at G = 2 the read port needs 0.826 beats per cycle,
@@ -413,6 +437,15 @@ Tests
      - three resets in mid-traffic with ``kb_coll_valid`` and ``busy`` checked
        low during reset, then a clean run
      - 1 2
+   * - ``kb_gated``
+     - 80 vectors of 1 to 4 layers, one at a time with gaps of 20 to 200
+       cycles, behind a clock gate that the testbench runs by the gate rule
+       of ``units/aly_pm.rst`` with PM_IDLE of 1 to 4: the engine sees no
+       clock edge while the gate is closed, so a ``busy`` that drops while
+       one level holds the only vector closes the gate under it. Checks
+       ``busy`` and an open gate while a vector is held, and that the gate
+       closed between the vectors
+     - 1 2
 
 Measurements
 ~~~~~~~~~~~~
@@ -565,6 +598,45 @@ covers.
      - single small jobs with idle gaps so clock gates close and reopen,
        PM_STATUS bits of absent units zero
      - R12
+   * - ``job_linear_fine``
+     - linear and seeded jobs of 20 to 40 PRB at LLR_SCALE 4.0 to 15.9, so
+       that few LLRs saturate and a one-LSB change in the MMSE weights shows
+     -
+   * - ``job_layers``
+     - K-best and linear jobs of every layer count of the build, shuffled
+     -
+   * - ``job_mod_k_change``
+     - a long K-best job and five short ones behind one doorbell, each with a
+       K and modulation other than the job before; engine 1 is switched off
+       while it drains the long job and back on while engine 0 works
+     -
+   * - ``job_reconfig``
+     - 30 jobs with ENGINE_MODE, GATE_EN and PM_IDLE changed at random
+       while they run, PM_CTRL read back, every gate open with GATE_EN clear
+     - R12
+   * - ``job_abort_busy``
+     - abort once long K-best jobs write LLRs, half of the aborts just after
+       ENGINE_MODE 1 is written, then the checks of ``job_abort``
+     - R8
+   * - ``job_reset_quiesce``
+     - reset just after a PM_CTRL write under traffic, PM_STATUS read from
+       the first edge after reset, then jobs with an engine change
+     - R10
+   * - ``job_paced_credit``
+     - paced jobs whose credit comes in four chunks 3,000 cycles apart with
+       PM_IDLE of 1 to 4; aly_rd's gate must stay open in every gap
+     - C1
+   * - ``pm_gates``
+     - every gate open in the first cycles after reset, all closed after
+       PM_IDLE, open with GATE_EN clear, then jobs and a reset in mid-traffic
+     - R12
+   * - ``pm_load``
+     - LOAD_HIGH and the engine count of ENGINE_MODE 0 against the load rule
+     -
+   * - ``pm_quiesce``
+     - engine quiesce and reopen, idle and under traffic, timed from the
+       register port
+     -
    * - ``perf_target1_k8``, ``perf_target1_k16``
      - target 1, and the full slot against the model
      - R1, R7, R14
@@ -575,6 +647,96 @@ covers.
    * - ``perf_target2_dfts``
      - target 2 for DFT-spread, and both slots against the model
      - R2, R4, R9
+   * - ``perf_target1_k16_auto``
+     - target 1 at K = 16 with the load-driven engine count
+     - R1, R14
+   * - ``perf_target4``
+     - target 4 at one-third load, and the four slots against the model
+     - R6
+
+Power management tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the gates, the load rule and the quiesce of the Power
+management section of ``interface.rst`` and of ``units/aly_pm.rst`` from the
+register port, and every job they run against the model byte for byte.
+``present`` below is the set of PM_STATUS[9:0] bits of the units that the
+build has (0xFF for the large build, 0xDF for the small one).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - seeds
+   * - ``pm_gates``
+     - PM_STATUS read with its request presented from the first edge after
+       reset, before the reset PM_IDLE of 16 runs out: gates equal
+       ``present``, ENGINES the build's engines, QUIESCE, DFTS_ON and
+       LOAD_HIGH clear. 40 cycles after PM_IDLE with no traffic every gate
+       reads closed. GATE_EN clear opens every gate. Three rounds, the later
+       two after a reset in mid-traffic
+     - 1 2 3
+   * - ``job_paced_credit``
+     - three paced jobs alone, PM_IDLE of 1 to 4, the records credited in
+       four chunks, the first 3,000 cycles after the job is queued. In the
+       middle of every gap the job is held by aly_rd waiting for credit, so
+       PM_STATUS[0] must read open
+     - 1 2
+   * - ``job_reconfig``
+     - every 200 to 3,000 cycles one of: a new ENGINE_MODE (0 to 3) and
+       GATE_EN, two mode writes back to back, a PM_IDLE from 0 to 200, or
+       GATE_EN toggled. PM_CTRL must read back with a mode of 3 stored as 2.
+       After a mode change ENGINES must reach the mode's count (1 to 2 in
+       mode 0) within 20,000 cycles
+     - 1 2 3
+   * - ``job_mod_k_change``
+     - the corner case of modulation and K changing between back-to-back jobs
+       while the other engine drains
+     - 1 2
+   * - ``job_abort_busy``
+     - aborts while both engines hold vectors of long jobs, some of them
+       during an engine quiesce. After ABORT_DONE, ENGINES must match the
+       mode and QUIESCE must be clear
+     - 1 2 3
+   * - ``job_reset_quiesce``
+     - three resets, each a few cycles after a PM_CTRL write that starts a
+       quiesce of engine 1 (GATE_EN clear on the small build), with bursts
+       outstanding; the first read after reset is PM_STATUS, then PM_CTRL,
+       the ring and the contexts are checked at reset and clean jobs run
+     - 1 2
+   * - ``job_layers``
+     - jobs of 1, 2, 3 and 4 layers (1 and 2 on the small build), one in
+       four linear, so the lanes of absent layers are idle in every unit
+     - 1 2
+   * - ``pm_load``
+     - with ENABLE clear, INPUT_CREDIT alone sets the load (4 per credit).
+       Four rounds of thresholds (reset values, LOW below HIGH, LOW above
+       HIGH, LOW of 0 in ENGINE_MODE 1), each starting from zero credit
+       after an idle abort, step the load to just below LOW, to exactly
+       HIGH · 256 (no change), to 4 above it (set), and then move the
+       thresholds around the load: LOW equal to the load (no change), LOW
+       above it (clear), HIGH below it with LOW above (set). Each step is
+       checked 12 cycles after the write against the rule, with ENGINES 2
+       when LOAD_HIGH is set in mode 0. Then five jobs of 60 PRB and 3
+       symbols with LOW 4 and HIGH 16: a K-best job must set LOAD_HIGH once
+       started but not while in the ring, and add the second engine; linear,
+       single-layer and paced jobs must not count until credit is given;
+       LOAD_HIGH must be clear and one engine fed after each record
+     - 1 2
+   * - ``pm_quiesce``
+     - with PM_STATUS read back to back, a quiesce or reopen of an idle engine
+       must be over (QUIESCE low, ENGINES at the new count) in every read
+       accepted 6 or more cycles after the PM_CTRL write: QUIESCE rises
+       within 2 cycles, the bound allows 2 idle cycles, QUIESCE falls the
+       cycle after and the read takes one more. A quiesce must drop ENGINES
+       in every read from the fourth cycle after the write, and after it
+       engine 1's gate must read closed with GATE_EN set and open with it
+       clear. Four quiesces of a busy engine under traffic, and four reopens
+       under traffic, which must meet the same 6 cycles. The test prints
+       the longest busy quiesce from the write to QUIESCE low, which includes
+       the engine's drain and is not bounded by the specification
+     - 1 2
 
 Planned once DFT-spread is built: a scaling test that runs one job twice,
 the second time with y, H and σ² scaled together by 2^10 (exponent fields

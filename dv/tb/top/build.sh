@@ -39,7 +39,7 @@ out=${ALY_OUT:-build/top/$build}
 
 mkdir -p "$out"
 echo "building $build testbench ($top) into $out"
-verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
+verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT -DALY_ACTIVITY \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -f "$filelist" -f "$checkers" --top-module "$top" --prefix Valy_top $params \
   -CFLAGS "-O2 -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \

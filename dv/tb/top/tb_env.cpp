@@ -48,7 +48,18 @@ Tb::Tb(VerilatedContext* context, const Options& opts)
   dut->eval();
 }
 
-Tb::~Tb() { dut->final(); }
+Tb::~Tb() { finish(); }
+
+void Tb::finish() {
+  if (finished_) return;
+  finished_ = true;
+  dut->final();
+}
+
+std::map<std::string, Activity>& activity_reports() {
+  static std::map<std::string, Activity> reports;
+  return reports;
+}
 
 uint64_t Tb::uniform(uint64_t low, uint64_t high) {
   if (high <= low) return low;
@@ -535,3 +546,13 @@ void AxiMemory::on_reset() {
 }
 
 }  // namespace tb
+
+// Called by the bound checkers' final blocks when ALY_ACTIVITY is defined. A
+// second report of a unit replaces the first.
+extern "C" void aly_activity_report(const char* unit, unsigned long long enable_bits,
+                                    unsigned long long flop_bits) {
+  tb::Activity& activity = tb::activity_reports()[unit];
+  activity.enable_bits = enable_bits;
+  activity.flop_bits = flop_bits;
+  ++activity.reports;
+}

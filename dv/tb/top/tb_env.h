@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -181,6 +182,14 @@ class AxiMemory {
   uint32_t ar_held_[3] = {0, 0, 0}, aw_held_[3] = {0, 0, 0};
 };
 
+// enable counts that a bound checker reports from its final block
+struct Activity {
+  uint64_t enable_bits = 0;
+  uint64_t flop_bits = 0;
+  int reports = 0;
+};
+std::map<std::string, Activity>& activity_reports();
+
 struct Options {
   std::string test;
   uint64_t seed = 1;
@@ -203,6 +212,9 @@ class Tb {
   AxiMemory mem;
   std::vector<std::function<void()>> cycle_hooks;
   int checks = 0;
+
+  // run the design's final blocks once, so bound checkers report
+  void finish();
 
   void step(int cycles = 1);
   void reset(int low_cycles);
@@ -233,6 +245,7 @@ class Tb {
   void check_reset_outputs();
 
   VerilatedContext* context_;
+  bool finished_ = false;
   bool rst_n_ = false;
   uint64_t cycles_since_release_ = 0;
 };

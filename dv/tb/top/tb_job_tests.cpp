@@ -411,6 +411,34 @@ void test_job_random(Tb& tb) {
   report(tb, driver);
 }
 
+// Linear and seeded jobs at fine LLR scales and moderate SNR, so that few
+// LLRs saturate and a one-LSB change in the MMSE weights or SINR moves some
+// of them across a rounding step.
+void test_job_linear_fine(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  driver.start();
+  Allocator allocator(0x10000000u);
+  std::vector<Job> jobs;
+  for (int i = 0; i < 9; ++i) {
+    RandomJobOptions options;
+    JobSpec spec = random_spec(tb, options);
+    spec.layers = (int)tb.uniform(1, tb.build.layers);
+    spec.linear = i % 3 != 2;
+    spec.seed = i % 3 == 2;
+    if (spec.seed && spec.layers < 2) spec.layers = 2;
+    spec.two_cw = false;
+    spec.scale = (int)tb.uniform(0x40, 0xFF);
+    spec.prb = (int)tb.uniform(20, std::min(40, tb.build.prb_limit));
+    spec.symbols = 3;
+    jobs.push_back(make_job(tb, allocator, spec, 0));
+    tb.note("job " + describe(spec));
+  }
+  run_jobs(tb, driver, jobs, 3, 3000000);
+  report(tb, driver);
+}
+
 // two codewords with unequal modulations
 void test_job_two_codewords(Tb& tb) {
   tb.reset((int)tb.uniform(1, 30));

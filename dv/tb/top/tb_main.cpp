@@ -30,6 +30,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"job_two_codewords", tb::test_job_two_codewords},
       {"job_back_to_back", tb::test_job_back_to_back},
       {"job_corners", tb::test_job_corners},
+      {"job_linear_fine", tb::test_job_linear_fine},
       {"job_dfts", tb::test_job_dfts},
       {"job_read_error", tb::test_job_read_error},
       {"job_write_error", tb::test_job_write_error},
@@ -45,10 +46,14 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"job_abort_busy", tb::test_job_abort_busy},
       {"job_reset_quiesce", tb::test_job_reset_quiesce},
       {"job_layers", tb::test_job_layers},
+      {"pm_load", tb::test_pm_load},
+      {"pm_quiesce", tb::test_pm_quiesce},
       {"perf_target1_k8", tb::test_perf_target1_k8},
       {"perf_target1_k16", tb::test_perf_target1_k16},
       {"perf_target2", tb::test_perf_target2},
       {"perf_target2_dfts", tb::test_perf_target2_dfts},
+      {"perf_target1_k16_auto", tb::test_perf_target1_k16_auto},
+      {"perf_target4", tb::test_perf_target4},
   };
   return table;
 }

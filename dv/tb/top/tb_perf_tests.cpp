@@ -86,6 +86,10 @@ void test_perf_target1_k8(Tb& tb) { target1(tb, ALY_KBEST_8, ALY_PM_ENGINES_ONE,
 
 void test_perf_target1_k16(Tb& tb) { target1(tb, ALY_KBEST_16, ALY_PM_ENGINES_ALL, "K = 16, two engines"); }
 
+void test_perf_target1_k16_auto(Tb& tb) {
+  target1(tb, ALY_KBEST_16, ALY_PM_ENGINES_AUTO, "K = 16, load-driven engine count");
+}
+
 namespace {
 
 struct PacedRun {
@@ -208,6 +212,108 @@ void test_perf_target2_dfts(Tb& tb) {
   run.spec.prb = nr ? 270 : 100;
   run.spec.mod0 = nr ? ALY_MOD_256QAM : ALY_MOD_64QAM;
   paced_slots(tb, run);
+}
+
+namespace {
+
+const double ACTIVITY_LIMIT = 0.40;
+
+}  // namespace
+
+// Target 4: one-third load, four slots of 91 PRB paced at air rate, with the
+// enable activity that the bound checkers count
+void test_perf_target4(Tb& tb) {
+  require_large(tb);
+  tb.reset((int)tb.uniform(1, 30));
+  const uint64_t released = tb.cycle - 2;
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 10;
+  tb.mem.read_latency_min = 10;
+  tb.mem.read_latency_max = 40;
+  Driver driver(tb, 0x08000000u);
+  driver.start();
+  tb.axil.wr(ALY_REG_PM_IDLE, 16);
+  tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
+  Allocator allocator(0x10000000u);
+
+  // one paced job per slot, every record of a symbol credited at its start
+  const int slots = 4;
+  const int gran = tb.options.seed % 2 ? ALY_GRAN_12 : ALY_GRAN_2;
+  const uint64_t slot_cycles = 14 * SYMBOL_CYCLES;
+  const uint64_t start = tb.cycle + 200;
+  Pacer pacer(tb);
+  pacer.install();
+  std::vector<Job> jobs;
+  for (int slot = 0; slot < slots; ++slot) {
+    JobSpec spec = full_slot(ALY_KBEST_8, gran);
+    spec.prb = 91;
+    spec.paced = true;
+    spec.tag = (uint16_t)slot;
+    jobs.push_back(make_job(tb, allocator, spec, 0));
+  }
+  for (int slot = 0; slot < slots; ++slot) {
+    const Job& job = jobs[slot];
+    const size_t per_symbol = job.paced_records.size() / job.spec.symbols;
+    std::vector<uint64_t> cycles;
+    for (size_t r = 0; r < job.paced_records.size(); ++r)
+      cycles.push_back(start + slot * slot_cycles + (r / per_symbol) * SYMBOL_CYCLES);
+    pacer.add_job(job, cycles);
+  }
+  tb.note(format("%d slots of %s, ENGINE_MODE 0, PM_IDLE 16", slots,
+                 describe(jobs[0].spec).c_str()));
+  driver.submit(jobs);
+
+  // run to the end of the last slot
+  const uint64_t end = start + slots * slot_cycles;
+  while (!driver.pending.empty() || tb.cycle < end) {
+    if (tb.cycle > end + 400000) tb.fail("one-third load slots did not complete");
+    if (driver.pending.empty())
+      tb.step((int)std::min<uint64_t>(1000, end - tb.cycle));
+    else
+      pacer.pump(driver);
+  }
+  report_counts(tb, driver.checked, driver.llr_bytes_checked);
+  const uint64_t cycles = tb.cycle - released;
+  tb.finish();
+
+  // every counted unit must have reported
+  auto& reports = activity_reports();
+  std::string missing;
+  auto fraction = [&](std::vector<std::string> units, const char* name, double& value) {
+    uint64_t enabled = 0, flops = 0;
+    for (const auto& unit : units) {
+      auto found = reports.find(unit);
+      if (found == reports.end()) {
+        missing += format("%s%s never reported its enable count (its checker has no counter, or the unit is not in this top level)", missing.empty() ? "" : "; ",
+                          unit.c_str());
+        printf("RESULT target 4, %s: not measured, %s never reported\n", name, unit.c_str());
+        return false;
+      }
+      enabled += found->second.enable_bits;
+      flops += found->second.flop_bits;
+    }
+    value = flops ? (double)enabled / ((double)flops * (double)cycles) : 0.0;
+    printf("RESULT target 4, %s: enables high on %.1f%% of flop cycles (%llu of %llu flop bits "
+           "x %llu cycles), limit %.0f%% (%s)\n",
+           name, 100.0 * value, (unsigned long long)enabled, (unsigned long long)flops,
+           (unsigned long long)cycles, 100.0 * ACTIVITY_LIMIT,
+           value <= ACTIVITY_LIMIT ? "met" : "MISSED");
+    return true;
+  };
+  std::string missed;
+  double value = 0.0;
+  std::vector<std::string> engines{"aly_kb0"};
+  if (tb.build.engines > 1) engines.push_back("aly_kb1");
+  if (fraction(engines, "aly_kb (both engines)", value) && value > ACTIVITY_LIMIT)
+    missed += format(" aly_kb %.1f%%", 100.0 * value);
+  if (fraction({"aly_qr"}, "aly_qr", value) && value > ACTIVITY_LIMIT)
+    missed += format(" aly_qr %.1f%%", 100.0 * value);
+
+  // aly_idft is not part of the top level, so its figure cannot be measured here
+  if (fraction({"aly_idft"}, "aly_idft", value) && value > ACTIVITY_LIMIT)
+    missed += format(" aly_idft %.1f%%", 100.0 * value);
+  if (!missed.empty()) tb.fail("target 4 missed:" + missed);
+  if (!missing.empty()) tb.fail("target 4 not measured: " + missing);
+  ++tb.checks;
 }
 
 }  // namespace tb

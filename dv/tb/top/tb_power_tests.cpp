@@ -22,8 +22,9 @@ uint32_t present_gates(const Build& build) {
   return present;
 }
 
-// engines a fixed mode enables, or -1 for the load-driven mode
+// engines a fixed mode feeds, or -1 for the load-driven mode
 int mode_engines(const Build& build, uint32_t mode) {
+  if (build.engines == 1) return 1;
   if (mode == ALY_PM_ENGINES_AUTO) return -1;
   return mode == ALY_PM_ENGINES_ONE ? 1 : build.engines;
 }
@@ -48,9 +49,16 @@ uint32_t expect_engines(Tb& tb, uint32_t mode) {
   }
 }
 
-// write PM_CTRL; with GATE_EN clear every gate of the build must read open
+// Write PM_CTRL and read it back, where a mode of 3 is stored as 2. With
+// GATE_EN clear every gate of the build must read open.
 void write_pm_ctrl(Tb& tb, uint32_t value) {
   tb.axil.wr(ALY_REG_PM_CTRL, value);
+  uint32_t stored = value & (ALY_PM_GATE_EN | 3u);
+  if (ALY_PM_ENGINE_MODE(stored) == 3) stored = (stored & ~3u) | ALY_PM_ENGINES_ALL;
+  const uint32_t seen = tb.axil.rd(ALY_REG_PM_CTRL);
+  tb.check(seen == stored,
+           format("PM_CTRL reads 0x%08x after a write of 0x%08x, expected 0x%08x", seen, value,
+                  stored));
   if (value & ALY_PM_GATE_EN) return;
   const uint32_t pm = tb.axil.rd(ALY_REG_PM_STATUS);
   tb.check(ALY_PM_STATUS_GATES(pm) == present_gates(tb.build),
@@ -81,9 +89,11 @@ void check_reset_pm_status(Tb& tb, uint32_t pm) {
            format("PM_STATUS 0x%08x right after reset, every gate of the build (0x%03x) "
                   "must be open",
                   pm, present_gates(tb.build)));
-  tb.check((int)ALY_PM_STATUS_ENGINES(pm) == tb.build.engines && !(pm & ALY_PM_STATUS_QUIESCE),
-           format("PM_STATUS 0x%08x right after reset, expected %d engines and no quiesce", pm,
-                  tb.build.engines));
+  const uint32_t flags = ALY_PM_STATUS_QUIESCE | ALY_PM_STATUS_DFTS_ON | ALY_PM_STATUS_LOAD_HIGH;
+  tb.check((int)ALY_PM_STATUS_ENGINES(pm) == tb.build.engines && !(pm & flags),
+           format("PM_STATUS 0x%08x right after reset, expected %d engines and QUIESCE, "
+                  "DFTS_ON and LOAD_HIGH clear",
+                  pm, tb.build.engines));
 }
 
 // a multi-layer K-best job at the build's largest K
@@ -490,6 +500,306 @@ void test_job_layers(Tb& tb) {
   for (int layers = 1; layers <= tb.build.layers; ++layers)
     tb.check(driver.covered.count(format("L%d", layers)) != 0,
              format("no %d-layer job was checked", layers));
+  report(tb, driver);
+}
+
+namespace {
+
+// LOAD_HIGH by the rule of the specification, once a load has settled
+struct LoadRule {
+  uint32_t low = 16, high = 64;
+  bool state = false;
+  void settle(uint64_t load) {
+    if (load > (uint64_t)ALY_PM_THRESH_UNIT * high)
+      state = true;
+    else if (load < (uint64_t)ALY_PM_THRESH_UNIT * low)
+      state = false;
+  }
+};
+
+// Wait for a load change to settle, including the quiesce or reopen of an
+// idle engine, then check LOAD_HIGH and ENGINES.
+void check_load(Tb& tb, const LoadRule& rule, uint32_t mode, uint64_t load, const char* step) {
+  tb.step(12);
+  const uint32_t pm = tb.axil.rd(ALY_REG_PM_STATUS);
+  const bool high = pm & ALY_PM_STATUS_LOAD_HIGH;
+  int engines = mode_engines(tb.build, mode);
+  if (engines < 0) engines = rule.state ? 2 : 1;
+  tb.check(high == rule.state,
+           format("%s: PM_STATUS 0x%08x with a load of %llu engine cycles and PM_THRESH LOW %u "
+                  "HIGH %u, expected LOAD_HIGH %d",
+                  step, pm, (unsigned long long)load, rule.low, rule.high, rule.state));
+  tb.check((int)ALY_PM_STATUS_ENGINES(pm) == engines && !(pm & ALY_PM_STATUS_QUIESCE),
+           format("%s: PM_STATUS 0x%08x in ENGINE_MODE %u with LOAD_HIGH %d, expected %d "
+                  "engines and no quiesce",
+                  step, pm, mode, high, engines));
+}
+
+// an abort with no job in flight clears the credit, so the load is zero
+void clear_credit(Tb& tb) {
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
+  tb.check(tb.wait_for([&] { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }, 5000),
+           "ABORT_DONE not set by an idle abort");
+  tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
+  tb.check(tb.axil.rd(ALY_REG_INPUT_CREDIT) == 0, "credit not cleared by the abort");
+}
+
+// One PM_STATUS read presented with no idle cycles, with the cycle on which
+// the block accepted it.
+struct StatusRead {
+  uint64_t accepted;
+  uint32_t pm;
+};
+
+StatusRead read_status_now(Tb& tb) {
+  const int idle = tb.axil.idle_max;
+  tb.axil.idle_max = 0;
+  const uint32_t pm = tb.axil.rd(ALY_REG_PM_STATUS);
+  tb.axil.idle_max = idle;
+  return StatusRead{tb.axil.read_accept_cycle(), pm};
+}
+
+// the cycle on which the block took the last register write
+uint64_t write_cycle(Tb& tb) {
+  return std::max(tb.axil.write_accept_cycle(), tb.axil.write_data_cycle());
+}
+
+}  // namespace
+
+// LOAD_HIGH and the engine count of ENGINE_MODE 0 against the load rule
+void test_pm_load(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  driver.start(false);
+  Allocator allocator(0x10000000u);
+  tb.axil.wr(ALY_REG_PM_IDLE, (uint32_t)tb.uniform(1, 16));
+  write_pm_ctrl(tb, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
+  const uint32_t thresh = tb.axil.rd(ALY_REG_PM_THRESH);
+  tb.check(thresh == ALY_PM_THRESH(16, 64),
+           format("PM_THRESH reads 0x%08x after reset, expected 0x%08x", thresh,
+                  ALY_PM_THRESH(16, 64)));
+
+  // the credit term, with thresholds that move around a constant load
+  for (int round = 0; round < 4; ++round) {
+    LoadRule rule;
+    if (round == 1) {
+      rule.low = (uint32_t)tb.uniform(2, 10);
+      rule.high = rule.low + (uint32_t)tb.uniform(1, 20);
+    } else if (round == 2) {
+      rule.high = (uint32_t)tb.uniform(5, 15);
+      rule.low = rule.high + (uint32_t)tb.uniform(2, 10);
+    } else if (round == 3) {
+      rule.low = 0;
+      rule.high = (uint32_t)tb.uniform(1, 10);
+    }
+    const uint32_t mode = round == 3 ? ALY_PM_ENGINES_ONE : ALY_PM_ENGINES_AUTO;
+    write_pm_ctrl(tb, ALY_PM_GATE_EN | mode);
+    tb.axil.wr(ALY_REG_PM_THRESH, ALY_PM_THRESH(rule.low, rule.high));
+    clear_credit(tb);
+    uint64_t credit = 0;
+    rule.settle(0);
+    check_load(tb, rule, mode, 0, "no credit");
+    tb.note(format("round %d: LOW %u HIGH %u, ENGINE_MODE %u", round, rule.low, rule.high, mode));
+
+    auto add_credit = [&](uint64_t target, const char* step) {
+      if (target > credit) {
+        tb.axil.wr(ALY_REG_INPUT_CREDIT, (uint32_t)(target - credit));
+        credit = target;
+      }
+      rule.settle(4 * credit);
+      check_load(tb, rule, mode, 4 * credit, step);
+    };
+    const uint64_t unit = ALY_PM_THRESH_UNIT / 4;
+    if (rule.low > 0) add_credit(unit * rule.low - 1, "just below LOW");
+    add_credit(unit * std::min(rule.low, rule.high), "at the lower threshold");
+    add_credit(unit * rule.high, "exactly at HIGH");
+    add_credit(unit * rule.high + 1, "just above HIGH");
+
+    // hysteresis: with the load on a whole threshold step, move the thresholds
+    add_credit(unit * (rule.high + 1), "one threshold step above HIGH");
+    const uint64_t load = 4 * credit;
+    const uint32_t level = (uint32_t)(load / ALY_PM_THRESH_UNIT);
+    auto move = [&](uint32_t low, uint32_t high, const char* step) {
+      rule.low = low;
+      rule.high = high;
+      tb.axil.wr(ALY_REG_PM_THRESH, ALY_PM_THRESH(low, high));
+      rule.settle(load);
+      check_load(tb, rule, mode, load, step);
+    };
+    move(level, level + (uint32_t)tb.uniform(1, 5), "HIGH above the load, LOW at it");
+    move(level + 1, level + 2, "LOW just above the load");
+    move(level + 1, level - 1, "HIGH just below the load, LOW above it");
+  }
+  clear_credit(tb);
+
+  // the job term: descriptors in the ring do not count, started K-best jobs do
+  LoadRule rule;
+  rule.low = 4;
+  rule.high = 16;
+  tb.axil.wr(ALY_REG_PM_THRESH, ALY_PM_THRESH(rule.low, rule.high));
+  write_pm_ctrl(tb, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
+  int kinds_seen = 0;
+  for (int kind = 0; kind < 5; ++kind) {
+    RandomJobOptions options;
+    JobSpec spec = random_spec(tb, options);
+    spec.dfts = false;
+    spec.paced = false;
+    spec.linear = false;
+    spec.layers = tb.build.layers;
+    spec.two_cw = false;
+    spec.kbest = ALY_KBEST_8;
+    spec.prb = std::min(60, tb.build.prb_limit);
+    spec.symbols = 3;
+    if (kind == 1) spec.linear = true;
+    if (kind == 2) spec.layers = 1;
+    if (kind == 3) spec.paced = true;
+    const uint32_t mode = kind == 4 ? ALY_PM_ENGINES_ONE : ALY_PM_ENGINES_AUTO;
+    write_pm_ctrl(tb, ALY_PM_GATE_EN | mode);
+    Job job = make_job(tb, allocator, spec);
+    if (kind == 3) {
+      // the records are in memory, and the credit comes only after the check
+      for (const auto& record : job.paced_records) tb.mem.write_bytes(record.first, record.second);
+    }
+    const bool counts = kind == 0 || kind == 4;
+    const uint64_t load = counts ? 12ull * spec.prb * spec.symbols * 4 : 0;
+    tb.note(format("job %s, ENGINE_MODE %u, counted load %llu", describe(spec).c_str(), mode,
+                   (unsigned long long)load));
+    driver.submit(job);
+    rule.settle(0);
+    check_load(tb, rule, mode, 0, "job in the ring with ENABLE clear");
+
+    // the start loads the job's cost at once
+    const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+    tb.check(tb.wait_for([&] { return tb.axil.rd(ALY_REG_RING_HEAD) != head; }, 2000),
+             "job not started");
+    tb.step(8);
+    const uint32_t pm = tb.axil.rd(ALY_REG_PM_STATUS);
+    tb.check(bool(pm & ALY_PM_STATUS_LOAD_HIGH) == counts,
+             format("PM_STATUS 0x%08x just after the start of %s, expected LOAD_HIGH %d", pm,
+                    describe(spec).c_str(), counts));
+    if (counts && mode == ALY_PM_ENGINES_AUTO) {
+      const uint32_t now = expect_engines(tb, ALY_PM_ENGINES_ALL);
+      tb.check((int)ALY_PM_STATUS_ENGINES(now) == std::min(2, tb.build.engines),
+               format("PM_STATUS 0x%08x: LOAD_HIGH did not add the second engine", now));
+    }
+    if (kind == 3) {
+      tb.axil.wr(ALY_REG_INPUT_CREDIT, (uint32_t)job.paced_records.size());
+      rule.settle(4 * job.paced_records.size());
+    }
+    driver.run_until_idle(2000000);
+    tb.axil.wr(ALY_REG_CTRL, 0);
+
+    // nothing counts once the record is written
+    rule.settle(0);
+    check_load(tb, rule, mode, 0, "after the record");
+    ++kinds_seen;
+  }
+  tb.check(kinds_seen == 5, "not every job kind ran");
+  report(tb, driver);
+}
+
+// engine quiesce and reopen, timed from the register port
+void test_pm_quiesce(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  watch_done_order(tb, driver);
+  driver.start();
+  Allocator allocator(0x10000000u);
+  tb.axil.wr(ALY_REG_PM_IDLE, (uint32_t)tb.uniform(1, 16));
+  const bool two = tb.build.engines > 1;
+  const uint32_t engine1 = 1u << 5;
+
+  // Reads accepted this many cycles after the PM_CTRL write must show a
+  // reopen, or the quiesce of an idle engine, finished: QUIESCE rises within
+  // 2 cycles, the bound allows 2 idle cycles, QUIESCE falls the cycle after,
+  // and the read takes one more.
+  const uint64_t settle = 2 + 2 + 1 + 1;
+  uint64_t busy_longest = 0;
+  int busy_quiesces = 0, quiesce_seen = 0;
+
+  // Change the mode and poll PM_STATUS back to back until the change is over.
+  // Returns the cycles from the write to the first read with QUIESCE low.
+  auto change = [&](uint32_t gate_en, uint32_t mode, bool engine_idle, const char* label) {
+    const int want = mode_engines(tb.build, mode);
+    tb.axil.wr(ALY_REG_PM_CTRL, gate_en | mode);
+    const uint64_t written = write_cycle(tb);
+    bool seen_high = false;
+    for (;;) {
+      const StatusRead read = read_status_now(tb);
+      const uint64_t after = read.accepted - written;
+      const bool quiesce = read.pm & ALY_PM_STATUS_QUIESCE;
+      seen_high |= quiesce;
+      if (!two) {
+        tb.check(!quiesce && ALY_PM_STATUS_ENGINES(read.pm) == 1,
+                 format("%s: PM_STATUS 0x%08x on a one-engine build", label, read.pm));
+        if (after > settle) return after;
+        continue;
+      }
+      // ENGINES drops at once on a quiesce
+      if (want == 1 && after >= 4)
+        tb.check(ALY_PM_STATUS_ENGINES(read.pm) == 1,
+                 format("%s: PM_STATUS 0x%08x %llu cycles after ENGINE_MODE 1 was written, "
+                        "ENGINES must have dropped",
+                        label, read.pm, (unsigned long long)after));
+      if (engine_idle && after >= settle)
+        tb.check(!quiesce && (int)ALY_PM_STATUS_ENGINES(read.pm) == want,
+                 format("%s: PM_STATUS 0x%08x %llu cycles after ENGINE_MODE %u was written with "
+                        "engine 1 idle, expected %d engines and QUIESCE low within %llu",
+                        label, read.pm, (unsigned long long)after, mode, want,
+                        (unsigned long long)settle));
+      if (!quiesce && after >= 4 && (int)ALY_PM_STATUS_ENGINES(read.pm) == want) {
+        if (want == 1 && gate_en)
+          tb.check(!(read.pm & engine1),
+                   format("%s: PM_STATUS 0x%08x: engine 1's gate open after its quiesce with "
+                          "GATE_EN set",
+                          label, read.pm));
+        if (!gate_en)
+          tb.check(read.pm & engine1,
+                   format("%s: PM_STATUS 0x%08x: engine 1's gate closed with GATE_EN clear",
+                          label, read.pm));
+        if (seen_high) ++quiesce_seen;
+        tb.note(format("%s: ENGINE_MODE %u done %llu cycles after the write%s", label, mode,
+                       (unsigned long long)after, seen_high ? ", QUIESCE seen" : ""));
+        return after;
+      }
+      if (after > ENGINE_CHANGE_LIMIT)
+        tb.fail(format("%s: PM_STATUS 0x%08x %llu cycles after ENGINE_MODE %u was written", label,
+                       read.pm, (unsigned long long)after, mode));
+    }
+  };
+
+  // idle engine, with and without GATE_EN
+  for (uint32_t gate_en : {ALY_PM_GATE_EN, 0u}) {
+    tb.axil.wr(ALY_REG_PM_CTRL, gate_en | ALY_PM_ENGINES_ALL);
+    tb.step(50);
+    change(gate_en, ALY_PM_ENGINES_ONE, true, "idle quiesce");
+    tb.step((int)tb.uniform(0, 50));
+    change(gate_en, ALY_PM_ENGINES_ALL, true, "idle reopen");
+  }
+
+  // under traffic: quiesce a busy engine, reopen it while the other works
+  for (int round = 0; round < 4; ++round) {
+    tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ALL);
+    std::vector<Job> jobs;
+    for (int i = 0; i < 2; ++i) jobs.push_back(make_job(tb, allocator, long_spec(tb, 10, 30)));
+    driver.submit(jobs);
+    const uint64_t beats = tb.mem.write_beats;
+    tb.check(tb.wait_for([&] { return tb.mem.write_beats > beats; }, 400000),
+             "no LLR beat written before the quiesce");
+    tb.step((int)tb.uniform(0, 300));
+    const uint64_t took = change(ALY_PM_GATE_EN, ALY_PM_ENGINES_ONE, false, "busy quiesce");
+    busy_longest = std::max(busy_longest, took);
+    ++busy_quiesces;
+    tb.step((int)tb.uniform(100, 2000));
+    change(ALY_PM_GATE_EN, ALY_PM_ENGINES_ALL, true, "reopen under traffic");
+    driver.run_until_idle(3000000);
+  }
+  printf("RESULT quiesce of a busy engine: longest %llu cycles from the PM_CTRL write to "
+         "QUIESCE low over %d quiesces, QUIESCE seen high in %d changes\n",
+         (unsigned long long)busy_longest, busy_quiesces, quiesce_seen);
   report(tb, driver);
 }
 

@@ -37,6 +37,7 @@ void test_job_random(Tb& tb);
 void test_job_two_codewords(Tb& tb);
 void test_job_back_to_back(Tb& tb);
 void test_job_corners(Tb& tb);
+void test_job_linear_fine(Tb& tb);
 void test_job_dfts(Tb& tb);
 void test_job_read_error(Tb& tb);
 void test_job_write_error(Tb& tb);
@@ -53,12 +54,16 @@ void test_job_mod_k_change(Tb& tb);
 void test_job_abort_busy(Tb& tb);
 void test_job_reset_quiesce(Tb& tb);
 void test_job_layers(Tb& tb);
+void test_pm_load(Tb& tb);
+void test_pm_quiesce(Tb& tb);
 
 void report_counts(Tb& tb, int jobs, int bytes);
 void test_perf_target1_k8(Tb& tb);
 void test_perf_target1_k16(Tb& tb);
 void test_perf_target2(Tb& tb);
 void test_perf_target2_dfts(Tb& tb);
+void test_perf_target1_k16_auto(Tb& tb);
+void test_perf_target4(Tb& tb);
 
 }  // namespace tb
 
