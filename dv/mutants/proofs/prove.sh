@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+# Prove a surviving mutant equivalent: prove.sh ID
+set -uo pipefail
+cd "$(dirname "$0")/../../.."
+root=$PWD
+
+id=$1
+config=dv/mutants/proofs/$(echo "$id" | tr 'A-Z' 'a-z').conf
+work=$root/build/proofs/$id
+if [ ! -f "$config" ]; then
+  echo "FAIL mutant $id: no proof configuration $config"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+top=""
+packages=""
+unmatched=""
+. "$config"
+row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
+IFS=$'\t' read -r _ unit kind file old new test <<< "$row"
+rm -rf "$work"
+mkdir -p "$work/mutant"
+fail() {
+  echo "FAIL mutant $id: $1"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+# apply the fault to a copy of its file, once as the module and once renamed
+if ! OLD="$old" NEW="$new" python3 - "$file" "$work/mutant/$(basename "$file")" <<'PY'
+import os, sys
+lines = open(sys.argv[1]).read().split("\n")
+hits = [i for i, line in enumerate(lines) if line == os.environ["OLD"]]
+if not hits:
+    sys.exit(1)
+lines[hits[0]] = os.environ["NEW"]
+open(sys.argv[2], "w").write("\n".join(lines))
+PY
+then
+  fail "line not found in $file"
+fi
+mutant=$work/mutant/$(basename "$file")
+sed "s/^module $top\b/module ${top}_gate/" "$mutant" > "$work/mutant/gate.sv"
+sources=""
+for source in $packages; do sources="$sources $root/$source"; done
+
+# eqy proves every partition that matches from any state
+echo "mutant $id: eqy on $file, $unmatched left unmatched"
+{
+  echo "[gold]"
+  echo "read_slang $sources $root/$file --top $top"
+  echo "prep -top $top"
+  echo "memory_map"
+  echo "opt_clean"
+  echo
+  echo "[gate]"
+  echo "read_slang $sources $mutant --top $top"
+  echo "prep -top $top"
+  echo "memory_map"
+  echo "opt_clean"
+  echo
+  echo "[match *]"
+  for signal in $unmatched; do
+    echo "gold-nomatch $signal"
+    echo "gate-nomatch $signal"
+  done
+  echo
+  echo "[strategy sby]"
+  echo "use sby"
+  echo "depth 20"
+  echo "engine smtbmc bitwuzla"
+} > "$work/$id.eqy"
+(cd "$work" && TMPDIR=/tmp timeout "${ALY_PROOF_TIMEOUT:-3600}" eqy -f -j 1 "$id.eqy") > "$work/eqy.log" 2>&1
+if grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
+  echo "PASS mutant $id: proved equivalent by eqy"
+  echo "1 passed, 0 failed"
+  exit 0
+fi
+grep -q "Failed to prove equivalence for" "$work/eqy.log" || fail "eqy did not finish, see $work/eqy.log"
+failed=$(sed -n "s/.*Failed to prove equivalence of partition $top\.//p" "$work/eqy.log" | tr '\n' ' ')
+grep "Warning: Failed to prove" "$work/eqy.log" | sed 's/^.*Warning: /mutant '"$id"': eqy: /'
+echo "mutant $id: partitions left to prove from reset: $failed"
+
+# Partitions that differ only through a reset value are proved from reset.
+# The same miter on the unmatched flops must fail, or it proves nothing.
+python3 dv/mutants/proofs/reset_miter.py "$work/reset" "$top" "$root/$file" \
+  "$sources $work/mutant/gate.sv" $failed || fail "partitions $failed not equal from reset"
+if python3 dv/mutants/proofs/reset_miter.py "$work/control" "$top" "$root/$file" \
+  "$sources $work/mutant/gate.sv" $unmatched; then
+  fail "control miter on $unmatched passed, so the reset miter cannot tell them apart"
+fi
+echo "mutant $id: control miter on $unmatched fails as expected"
+echo "PASS mutant $id: proved equivalent (eqy partitions, then $failed from reset)"
+echo "1 passed, 0 failed"

@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""Prove from reset that named flops of a module equal those of its mutant.
+
+eqy proves partitions from any state, so a partition whose only difference
+is a reset value fails there. This script builds a miter of the module and
+its mutant in which only the named signals are compared, holds rst_n low in
+the first step, and runs SymbiYosys with abc pdr for an unbounded proof.
+"""
+import json
+import os
+import subprocess
+import sys
+
+
+def main():
+    if len(sys.argv) < 6:
+        print("usage: reset_miter.py WORK TOP GOLD_FILES GATE_FILES SIGNAL...")
+        print("GATE_FILES hold the mutant as module TOP_gate")
+        return 2
+    work, top, gold, gate = sys.argv[1:5]
+    signals = sys.argv[5:]
+    os.makedirs(work, exist_ok=True)
+
+    # build the miter of the compared signals only
+    expose = " ".join(f"{{module}}/w:{s}" for s in signals)
+    script = [
+        f"read_slang {gold} {gate} --top {top} --top {top}_gate",
+        f"rename {top} gold",
+        f"rename {top}_gate gate",
+        "proc",
+        "memory_map",
+        "opt_clean",
+        "delete -output gold gate",
+        "expose " + expose.format(module="gold"),
+        "expose " + expose.format(module="gate"),
+        "miter -equiv -flatten -make_assert gold gate miter",
+        "hierarchy -top miter",
+        "opt_clean",
+        "write_rtlil miter.il",
+        "write_json miter.json",
+    ]
+    with open(os.path.join(work, "miter.ys"), "w") as f:
+        f.write("\n".join(script) + "\n")
+    print(f"reset miter: building the miter of {', '.join(signals)}", flush=True)
+    result = subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=work)
+    if result.returncode:
+        print("reset miter: yosys failed, see miter.log")
+        return 1
+
+    # drive every input freely, with rst_n low in the first step
+    ports = json.load(open(os.path.join(work, "miter.json")))["modules"]["miter"]["ports"]
+    lines = ["module top (input clk);", "  reg started = 1'b0;",
+             "  always @(posedge clk) started <= 1'b1;"]
+    connections = []
+    for name, port in ports.items():
+        if port["direction"] != "input":
+            continue
+        width = len(port["bits"])
+        if name == "in_clk":
+            connections.append(f".{name}(clk)")
+            continue
+        lines.append(f"  (* anyseq *) wire [{width - 1}:0] {name};")
+        connections.append(f".{name}({name})")
+    if "in_rst_n" not in ports:
+        print("reset miter: the module has no rst_n input")
+        return 1
+    lines.append("  always @* if (!started) assume (!in_rst_n);")
+    lines.append("  wire trigger;")
+    lines.append("  miter u_miter (" + ", ".join(connections) + ", .trigger(trigger));")
+    lines.append("endmodule")
+    with open(os.path.join(work, "wrapper.sv"), "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+    sby = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+read_verilog -formal wrapper.sv
+prep -top top
+async2sync
+dffunmap
+
+[files]
+miter.il
+wrapper.sv
+"""
+    with open(os.path.join(work, "reset.sby"), "w") as f:
+        f.write(sby)
+    print("reset miter: running SymbiYosys (abc pdr)", flush=True)
+    result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(work, "sby.log"), "w") as f:
+        f.write(result.stdout)
+    status = open(os.path.join(work, "reset", "status")).read().split()[0] \
+        if os.path.exists(os.path.join(work, "reset", "status")) else "ERROR"
+    print(f"reset miter: {status}")
+    return 0 if status == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
