@@ -240,6 +240,31 @@ the test then fails with that reason, as it does when any unit is above
 40%. ``aly_idft`` is not part of the top level in this release, so its
 figure cannot be measured and the test fails for that reason alone.
 
+The target 4 figures were run with ``dv/tb/top/run_tests.sh large
+perf_target4``. Neither the engines' nor ``aly_qr``'s bound checker reports
+a count yet, so no unit is measured. Both runs checked all 1,677,312 LLR
+bytes of the four slots against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - seed 0 (G = 2)
+     - seed 1 (G = 12)
+     - limit
+   * - K-best engines together
+     - not measured, no report
+     - not measured, no report
+     - 40%
+   * - ``aly_qr``
+     - not measured, no report
+     - not measured, no report
+     - 40%
+   * - ``aly_idft``
+     - not measured, not in the top level
+     - not measured, not in the top level
+     - 40%
+
 ``+wait=PERCENT`` replaces a measurement's wait states. It shows that the
 staging check can fail: at G = 2 the read port needs 0.826 beats per cycle,
 so ``perf_target2`` with an even seed and ``+wait=45`` falls behind air rate
@@ -1155,3 +1180,48 @@ named in ``dv/known_failures.txt``.
      - M03, M15
    * - survived, listed as known issues
      - M04, M09, M10, M18, M20
+
+Surviving mutants
+~~~~~~~~~~~~~~~~~
+
+Each of the five survivors above has a test aimed at it or an equivalence
+proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
+copy of the repository whose table row names the new test, with
+``dv/tb/run_unit_tests.sh`` for the unit test and with
+``dv/mutants/proofs/prove.sh`` for the proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutant
+     - test or proof
+     - result
+   * - M18
+     - ``top small pm_gates 1``
+     - killed: PM_STATUS reads 0x00010000 in the first cycles after reset,
+       where every gate of the build (0x0DF) must be open
+   * - M09
+     - ``top small job_linear_fine 1``
+     - killed: 3 of 9 jobs differ from the model by one LSB in 3 to 55 LLR
+       bytes
+   * - M04
+     - ``top small job_paced_credit 1``
+     - survived: aly_rd's gate stays open in every credit gap, so another
+       busy term covers a job that waits for credit
+   * - M10
+     - ``dv/mutants/proofs/prove.sh M10``
+     - see below
+   * - M20
+     - ``unit kb_gated 1``
+     - see below
+
+A reset value cannot be proved with eqy alone, because eqy proves each
+partition from any state, where the two flags differ. ``prove.sh`` therefore
+runs eqy with the mutated flop left unmatched, and then proves the
+partitions that eqy could not prove with a miter of the module and its
+mutant that compares only those partitions' signals, holds ``rst_n`` low in
+the first step and lets every other input run free
+(``dv/mutants/proofs/reset_miter.py``, SymbiYosys with abc pdr, an unbounded
+proof). As a control, the same miter started from any state must fail. The
+configuration of each proof (top module, its other sources, the unmatched
+flops) is in ``dv/mutants/proofs/<id>.conf``.

@@ -13,7 +13,7 @@ if [ ! -f "$config" ]; then
   exit 1
 fi
 top=""
-packages=""
+sources=""
 unmatched=""
 . "$config"
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
@@ -41,8 +41,9 @@ then
 fi
 mutant=$work/mutant/$(basename "$file")
 sed "s/^module $top\b/module ${top}_gate/" "$mutant" > "$work/mutant/gate.sv"
-sources=""
-for source in $packages; do sources="$sources $root/$source"; done
+list=""
+for source in $sources; do list="$list $root/$source"; done
+sources=$list
 
 # eqy proves every partition that matches from any state
 echo "mutant $id: eqy on $file, $unmatched left unmatched"
@@ -81,14 +82,15 @@ failed=$(sed -n "s/.*Failed to prove equivalence of partition $top\.//p" "$work/
 grep "Warning: Failed to prove" "$work/eqy.log" | sed 's/^.*Warning: /mutant '"$id"': eqy: /'
 echo "mutant $id: partitions left to prove from reset: $failed"
 
-# Partitions that differ only through a reset value are proved from reset.
-# The same miter on the unmatched flops must fail, or it proves nothing.
+# The partitions eqy left are proved from reset. The same miter started
+# from any state must fail, or the reset start is not what the proof uses.
 python3 dv/mutants/proofs/reset_miter.py "$work/reset" "$top" "$root/$file" \
   "$sources $work/mutant/gate.sv" $failed || fail "partitions $failed not equal from reset"
-if python3 dv/mutants/proofs/reset_miter.py "$work/control" "$top" "$root/$file" \
-  "$sources $work/mutant/gate.sv" $unmatched; then
-  fail "control miter on $unmatched passed, so the reset miter cannot tell them apart"
+python3 dv/mutants/proofs/reset_miter.py --any-state "$work/control" "$top" "$root/$file" \
+  "$sources $work/mutant/gate.sv" $failed
+if [ $? -ne 1 ]; then
+  fail "control miter from any state did not fail, so the reset proof is not shown to matter"
 fi
-echo "mutant $id: control miter on $unmatched fails as expected"
+echo "mutant $id: control miter from any state fails as expected"
 echo "PASS mutant $id: proved equivalent (eqy partitions, then $failed from reset)"
 echo "1 passed, 0 failed"

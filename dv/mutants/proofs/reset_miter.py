@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove from reset that named flops of a module equal those of its mutant.
+"""Prove from reset that named signals of a module equal those of its mutant.
 
 eqy proves partitions from any state, so a partition whose only difference
 is a reset value fails there. This script builds a miter of the module and
@@ -13,12 +13,15 @@ import sys
 
 
 def main():
-    if len(sys.argv) < 6:
-        print("usage: reset_miter.py WORK TOP GOLD_FILES GATE_FILES SIGNAL...")
-        print("GATE_FILES hold the mutant as module TOP_gate")
+    args = sys.argv[1:]
+    any_state = "--any-state" in args
+    args = [arg for arg in args if arg != "--any-state"]
+    if len(args) < 5:
+        print("usage: reset_miter.py [--any-state] WORK TOP GOLD_FILES GATE_FILES SIGNAL...")
+        print("GATE_FILES hold the mutant as module TOP_gate; --any-state drops the reset")
         return 2
-    work, top, gold, gate = sys.argv[1:5]
-    signals = sys.argv[5:]
+    work, top, gold, gate = args[:4]
+    signals = args[4:]
     os.makedirs(work, exist_ok=True)
 
     # build the miter of the compared signals only
@@ -64,7 +67,8 @@ def main():
     if "in_rst_n" not in ports:
         print("reset miter: the module has no rst_n input")
         return 1
-    lines.append("  always @* if (!started) assume (!in_rst_n);")
+    if not any_state:
+        lines.append("  always @* if (!started) assume (!in_rst_n);")
     lines.append("  wire trigger;")
     lines.append("  miter u_miter (" + ", ".join(connections) + ", .trigger(trigger));")
     lines.append("endmodule")
