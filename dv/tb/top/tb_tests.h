@@ -4,8 +4,20 @@
 #define TB_TESTS_H
 
 #include "tb_env.h"
+#include "tb_jobs.h"
 
 namespace tb {
+
+// helpers shared by the test files
+uint32_t random_comp_base(Tb& tb);
+void randomize_memory_timing(Tb& tb, int wait_percent);
+void watch_done_order(Tb& tb, Driver& driver);
+void run_jobs(Tb& tb, Driver& driver, std::vector<Job>& jobs, int batch_max, uint64_t limit);
+std::vector<Job> random_jobs(Tb& tb, Allocator& allocator, int count,
+                             const RandomJobOptions& options);
+void report(Tb& tb, Driver& driver);
+void abort_and_check(Tb& tb, Driver& driver, Allocator& allocator,
+                     const RandomJobOptions& options);
 
 void test_reg_id(Tb& tb);
 void test_reg_reset_values(Tb& tb);
@@ -25,6 +37,7 @@ void test_job_random(Tb& tb);
 void test_job_two_codewords(Tb& tb);
 void test_job_back_to_back(Tb& tb);
 void test_job_corners(Tb& tb);
+void test_job_linear_fine(Tb& tb);
 void test_job_dfts(Tb& tb);
 void test_job_read_error(Tb& tb);
 void test_job_write_error(Tb& tb);
@@ -34,11 +47,23 @@ void test_job_reset_traffic(Tb& tb);
 void test_job_paced(Tb& tb);
 void test_job_light_load(Tb& tb);
 
+void test_pm_gates(Tb& tb);
+void test_job_paced_credit(Tb& tb);
+void test_job_reconfig(Tb& tb);
+void test_job_mod_k_change(Tb& tb);
+void test_job_abort_busy(Tb& tb);
+void test_job_reset_quiesce(Tb& tb);
+void test_job_layers(Tb& tb);
+void test_pm_load(Tb& tb);
+void test_pm_quiesce(Tb& tb);
+
 void report_counts(Tb& tb, int jobs, int bytes);
 void test_perf_target1_k8(Tb& tb);
 void test_perf_target1_k16(Tb& tb);
 void test_perf_target2(Tb& tb);
 void test_perf_target2_dfts(Tb& tb);
+void test_perf_target1_k16_auto(Tb& tb);
+void test_perf_target4(Tb& tb);
 
 }  // namespace tb
 
