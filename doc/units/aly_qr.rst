@@ -297,6 +297,19 @@ The checker reports, at the end of a simulation, the fraction of open
 cycles on which the decomposition chain moved a beat and on which an RE was
 accepted.
 
+For target 4 an ``aly_activity_counter`` is bound into every block of the
+unit that holds flops (front, steps, update passes, rsqrt, result queue,
+rotator, their FIFOs and small RAMs), and the checker sums them and reports
+``aly_qr`` through ``aly_activity_report``. The count covers every flop
+register, including control flops that load on every edge, and leaves out
+RAM arrays of more than 4,096 bits (the row buffers and the result queue),
+which are macros on ASAP7. FLOP_BITS is 42,630 in the large build. Yosys
+(``read_slang``, ``proc``, ``flatten``, ``opt_clean``, ``memory -nomap``)
+finds 45,917 flop bits outside those RAMs, 21,188 in flop cells and 24,729 in
+register arrays. The 3,287-bit difference has not been traced. In
+perf_target4 (seed 0) the enables of aly_qr were high on 8.9% of flop cycles
+at one-third load.
+
 Shared arithmetic blocks
 ------------------------
 
