@@ -51,7 +51,7 @@ module aly_pm
       (int'(NUM_ENGINES > 1) << UNIT_KB1) | (1 << UNIT_LLR) | (1 << UNIT_WR) |
       (int'(DFTS_EN) << UNIT_IDFT) | (int'(DFTS_EN) << UNIT_WHITE));
 
-  // per-unit feed and quiesce state; units without a quiesce are always fed
+  // per-unit feed and quiesce state
   logic [NUM_GATED-1:0] unit_fed;
   logic [NUM_GATED-1:0] unit_quiesce;
   logic [NUM_GATED-1:0] unit_open_request;

@@ -28,8 +28,8 @@ module aly_pm_load
 
   localparam int unsigned CREDIT_SHIFT = 2;
 
-  // A job counts if it passed validation, goes to the engines and is not
-  // paced; paced work counts through the credit instead.
+  // Count valid unpaced K-best jobs. Paced work counts through the credit
+  // instead.
   function automatic logic counted(logic invalid, logic det_linear, logic paced,
                                    layer_count_t layers);
     return !invalid && !det_linear && !paced && (layers > layer_count_t'(1));
@@ -79,7 +79,7 @@ module aly_pm_load
     end
   end
 
-  // job start: size product, then the work
+  // size the started job
   logic start_valid_s1;
   ctx_t start_ctx_s1;
   logic start_valid_s2;
@@ -199,8 +199,8 @@ module aly_pm_load
     end
   end
 
-  // Work added and removed run in two wrapping totals, so each stage has
-  // one add; their difference is exact because the load fits in LOAD_W.
+  // Keep work added and work removed in two wrapping totals, so each stage
+  // has one add. Their difference is exact because the load fits in LOAD_W.
   logic [LOAD_W-1:0] added_q;
   logic [LOAD_W-1:0] removed_q;
   logic [  WORK_W:0] removed_pending_q;
@@ -227,7 +227,7 @@ module aly_pm_load
     end
   end
 
-  // load, with every credited RE at the K = 8 cost
+  // add every credited RE at the K = 8 cost
   assign queued_next = added_q - removed_q;
   assign load_next   = queued_q + (LOAD_W'(cfg_rd_credit) << CREDIT_SHIFT);
 
