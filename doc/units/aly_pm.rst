@@ -363,3 +363,11 @@ busy low, so nothing is dispatched to it. It also asserts that engine 0 is
 always enabled, that ``pm_cfg_engines_active`` equals the number of enabled
 engines, that the load total equals the sum of the context counters and
 that no context counter underflows.
+
+The quiesce bound is also proved with SymbiYosys by k-induction (depth 8)
+on ``aly_pm_quiesce`` with two ``aly_pm_gate`` instances, as for the
+DFT-spread pair, with every input free. From ``dv/formal/pm_quiesce`` you
+run it with ``sby -f pm_quiesce.sby -d ../../../build/formal/pm_quiesce``.
+The harness adds four invariants that make the bound inductive. With the
+open request removed from the gate (a test copy), the proof fails in the
+base case at step 4.
