@@ -11,6 +11,7 @@ rtl/checkers/aly_mmse_gram_checker.sv
 rtl/checkers/aly_pm_checker.sv
 rtl/checkers/aly_pm_load_checker.sv
 rtl/checkers/aly_qr_checker.sv
+rtl/checkers/aly_qr_rotate_checker.sv
 rtl/checkers/aly_qr_step_checker.sv
 rtl/checkers/aly_ram_checker.sv
 rtl/checkers/aly_rd_checker.sv

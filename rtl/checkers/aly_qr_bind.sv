@@ -52,3 +52,24 @@ bind aly_qr_step aly_qr_step_checker #(
     .norm_s1     (norm_s1),
     .gram_s1     (gram_s1)
 );
+
+bind aly_qr_rotate aly_qr_rotate_checker #(
+    .NUM_LAYERS(NUM_LAYERS),
+    .HALF      (HALF),
+    .CPROD_W   (CPROD_W),
+    .ROT_ACC_W (ROT_ACC_W)
+) u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_all_job(cfg_all_job),
+    .a_valid_q  (a_valid_q),
+    .a_rotate_q (a_rotate_q),
+    .a_ctx      (tag_a.hdr.ctx),
+    .b_valid_q  (b_valid_q),
+    .b_rotate   (rotate_b),
+    .b_ctx      (b_last_q ? tag_b.hdr.ctx : tag_a.hdr.ctx),
+    .prod_re_b  (prod_re_b),
+    .prod_im_b  (prod_im_b),
+    .acc_re_c   (acc_re_c),
+    .acc_im_c   (acc_im_c)
+);

@@ -12,3 +12,5 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s1_q*"
 // counted units' checkers read them.
 lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*flop_bits*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*enable_bits_q*"
+// The rotator checker reads only the layer count of each job context.
+lint_off -rule UNUSEDSIGNAL -file "*aly_qr_rotate_checker.sv" -match "*cfg_all_job*"
