@@ -278,6 +278,9 @@ on every edge on which their stage loads an item whose job lacks the lane.
    * - aly_qr
      - norm and cross products, norm sums and rounded norms per column of every step
      - ``aly_qr_step_checker``
+   * - aly_qr
+     - rotator products and sums per sorted position
+     - ``aly_qr_rotate_checker``
    * - aly_mmse
      - Gram products per antenna
      - ``aly_mmse_gram_checker``
@@ -344,8 +347,7 @@ Known limitations
 * In the small build, the column buffer of aly_mmse's Gram stage loads all
   eight antenna lanes of a column, four of them absent. The check is
   compiled only with ``ALY_CHECK_MMSE_ANTENNAS`` defined.
-* The rotator of aly_qr and the stages of aly_mmse after the Gram products
-  have no isolation checks.
+* The stages of aly_mmse after the Gram products have no isolation checks.
 
 Checker
 -------
