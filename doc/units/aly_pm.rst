@@ -240,9 +240,9 @@ already open. A group in WAKE never holds work, because it is not fed. The
 drain cycles, in which the group still holds work, are not part of the
 bound, because they depend on how fast the rest of the block takes the
 group's output. In the top-level test pm_quiesce (``dv/tb/top/run_tests.sh
-large pm_quiesce``, seed 1) the longest quiesce of an engine under traffic
-took 527 cycles from the PM_CTRL write to QUIESCE low, and a reopen took at
-most 6 cycles.
+large pm_quiesce``) the longest quiesce of an engine under traffic took 527
+cycles with seed 1 and 606 cycles with seed 2, from the PM_CTRL write to
+QUIESCE low, and a reopen took at most 6 cycles.
 
 Isolation policy
 ----------------
