@@ -4,6 +4,8 @@ rtl/qr/aly_qr_pkg.sv
 rtl/mmse/aly_mmse_pkg.sv
 rtl/kb/aly_kb_pkg.sv
 rtl/wr/aly_wr_pkg.sv
+rtl/idft/aly_idft_tables_pkg.sv
+rtl/idft/aly_idft_pkg.sv
 rtl/common/aly_clock_gate.sv
 rtl/common/aly_fifo.sv
 rtl/common/aly_ram_1p.sv
@@ -55,4 +57,9 @@ rtl/wr/aly_wr_demap.sv
 rtl/wr/aly_wr_issue.sv
 rtl/wr/aly_wr_packer.sv
 rtl/wr/aly_wr_wdata.sv
+rtl/idft/aly_idft.sv
+rtl/idft/aly_idft_bank.sv
+rtl/idft/aly_idft_drain.sv
+rtl/idft/aly_idft_engine.sv
+rtl/idft/aly_idft_lane.sv
 rtl/top/aly_top.sv
