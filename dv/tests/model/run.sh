@@ -41,6 +41,9 @@ compile test_maxlog "$root/dv/tests/model/test_maxlog.cpp" && run test_maxlog "$
 compile test_units "$root/dv/tests/model/test_units.cpp" && run test_units "$build/test_units"
 compile test_job "$root/dv/tests/model/test_job.cpp" "$root/dv/model/aly_model.cpp" &&
   run test_job "$build/test_job"
+compile test_idft "$root/dv/tests/model/test_idft.cpp" && run test_idft "$build/test_idft"
+compile idft_cli "$root/dv/tests/model/idft_cli.cpp" &&
+  run check_idft python3 "$root/dv/tests/model/check_idft.py" "$build/idft_cli" "$build/idft"
 compile aly_model_cli "$root/dv/model/aly_model_cli.cpp" "$root/dv/model/aly_model.cpp" &&
   run check_cli python3 "$root/dv/tests/model/check_cli.py" "$build/aly_model_cli" "$build/cli"
 compile aly_qam_table "$root/dv/tests/qam/aly_qam_table.cpp" &&
