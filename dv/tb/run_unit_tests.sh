@@ -29,6 +29,13 @@ kb    kb_tie        1 2
 kb    kb_mixed      1 2 3
 kb    kb_throughput 1
 kb    kb_reset      1 2
+idft  idft_sizes    1 2 3
+idft  idft_corners  1 2
+idft  idft_mixed    1 2
+idft  idft_abort    1 2 3 4
+idft  idft_gate     1 2
+idft  idft_reset    1 2
+idft  idft_cycles   1
 "
 
 # RTL of one unit directory, as the large build lists it, with its checkers
@@ -107,12 +114,13 @@ run_one() {
   fi
 }
 
-for unit in arith qr kb; do
+for unit in arith qr kb idft; do
   echo "$tests" | grep -q "^$unit .*$pattern" || continue
   case $unit in
     arith) build arith qr qr "" dv/tb/arith/tb_arith.cpp ;;
     qr) build qr qr qr "" dv/tb/qr/tb_qr.cpp ;;
     kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker" dv/tb/kb/tb_kb.cpp ;;
+    idft) build idft idft idft "" dv/tb/idft/tb_idft.cpp ;;
   esac
   echo "$tests" | while read -r name test seeds; do
     [ "$name" = "$unit" ] || continue
