@@ -221,8 +221,8 @@ and stops once an RE beat lags its arrival by more than 128 beats.
 Unit testbenches
 ----------------
 
-The reciprocal square root and reciprocal blocks, ``aly_qr`` and the
-``aly_kb`` engine have testbenches of their own. Each is a C++ program built
+The reciprocal square root and reciprocal blocks, ``aly_qr``, the
+``aly_kb`` engine and ``aly_idft`` have testbenches of their own. Each is a C++ program built
 by Verilator around a small SystemVerilog top that instantiates the unit with
 the large build's parameters and turns its packed stream items into plain
 ports. Assertions are on (``--assert -DALY_ASSERT``), with the unit's checker
@@ -237,7 +237,7 @@ The RTL of a unit is every file of its directory in ``rtl/large.f``, with
      - contents
    * - ``dv/tb/arith/tb_unit.h``
      - clock, reset, seed, cycle watchdog and check counting, shared by the
-       three testbenches
+       unit testbenches
    * - ``dv/tb/arith/tb_arith_top.sv``, ``tb_arith.cpp``
      - ``aly_rsqrt`` and ``aly_recip`` side by side
    * - ``dv/tb/qr/tb_qr_top.sv``, ``tb_qr.cpp``
@@ -248,8 +248,11 @@ The RTL of a unit is every file of its directory in ``rtl/large.f``, with
        NumPy
    * - ``dv/tb/kb/tb_kb_top.sv``, ``tb_kb.cpp``
      - one ``aly_kb`` engine with a vector driver and the list checker
+   * - ``dv/tb/idft/tb_idft_top.sv``, ``tb_idft.cpp``
+     - ``aly_idft`` with an eq driver, a context table and the time-sample
+       checker, described under `aly_idft`_
    * - ``dv/tb/run_unit_tests.sh``
-     - builds the three programs, runs every test on its fixed seeds
+     - builds the four programs, runs every test on its fixed seeds
 
 Running
 ~~~~~~~
@@ -446,6 +449,120 @@ The unit testbenches run the large build's parameters only. ``aly_qr`` runs
 with ``gate_open`` held high, and its tests drive neither INVALID markers nor
 DFT-spread groups.
 
+aly_idft
+~~~~~~~~
+
+``dv/tb/idft/tb_idft_top.sv`` instantiates ``aly_idft`` with
+``NUM_LAYERS`` = 4 and fills ``cfg_all_job`` from two ports per context,
+``layers`` and ``num_prb``, with ``mode_dfts`` set. ``tb_idft.cpp`` drives
+the eq stream and checks the time-sample stream. It is built with
+``aly_idft_checker.sv`` and ``aly_idft_bind.sv`` and runs like the other
+unit testbenches:
+
+.. code-block:: sh
+
+   dv/tb/run_unit_tests.sh idft_
+   build/unit/idft/Vtb_idft +test=idft_abort +seed=3 \
+     +verilator+rand+reset+2 +verilator+seed+3
+
+Each test runs one or more batches of jobs. A job has one context, one
+size M = 12 · NUM_PRB, 1 to 4 layers with layers · M at most 4,800, and 1 to
+3 symbols with consecutive symbol numbers, followed by its marker. Layer data
+are drawn per layer and symbol from these kinds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - every subcarrier of the layer (``eq_t`` integers)
+   * - uniform
+     - re and im uniform in ±(2^17 − 1)
+   * - gauss
+     - Gaussian with standard deviation (2^17 − 1)/4, clipped
+   * - qam
+     - 16 levels per component, ±1,260 to ±18,900
+   * - saturated
+     - every component at +(2^17 − 1) or −(2^17 − 1)
+   * - impulse
+     - 65,536 − 32,768j on subcarrier 0, zero elsewhere
+   * - tone
+     - (2^17 − 1) − 43,690j on one random subcarrier, zero elsewhere
+   * - zero
+     - zero
+
+Every output item is compared field by field with ``idft_layer<int64_t>``
+of the model: the header of the symbol's first input item, with
+``symbol_first`` on t = 0 and ``symbol_last`` on t = M − 1, ``sample`` = t,
+the mantissas and exponent of every layer of the job, and zero mantissas
+and exponents beyond its layers. A marker is compared by its header. When
+a symbol has left, the mantissas and exponents that the port gave are
+scaled by 2^E and compared with a direct sum of the exact transform in
+double precision. The normalized error of every layer that is not all zero
+must be at most 2^−9. ``bias`` and ``gain`` are driven with new random
+values on every cycle, because the unit must not read them.
+
+The testbench keeps the expected output order, which is every symbol and
+marker in input order. A symbol has started to drain once its t = 0 item is
+presented with ``idft_white_valid`` high, whether or not it is taken. On the
+cycle an ABORTED marker is accepted, every symbol of its context that has
+not started to drain leaves the expected order, and a symbol that has
+started must drain to its end. A marker of any other status removes only an
+incomplete symbol. An item that is not the next one of the expected order
+fails the run.
+
+A run also fails when ``mmse_idft_ready`` is high while ``gate_open`` is
+low, when ``busy`` is low while an accepted marker or an accepted symbol
+that is neither dropped nor finished has not left, when ``busy`` is still
+high 40 cycles after the last item, or when ``idft_white_valid`` is high
+during a reset, on the cycle after it, or in the 64 cycles that follow a
+reset in mid-traffic. The no-transfer limit of this testbench is 200,000
+cycles, because a large symbol can spend many cycles in the transform with
+no port moving, and the cycle budget is 40 million.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - seeds
+   * - ``idft_sizes``
+     - every one of the 53 sizes once, in random order, with random layers
+       and uniform, gauss or qam data, 20% input gaps and 20% output
+       backpressure
+     - 1 2 3
+   * - ``idft_corners``
+     - 12 sizes from 12 to 3,240 at the largest layer count, with all
+       layers saturated, uniform beside saturated, and impulse, tone,
+       saturated and zero layers mixed; each kind must be checked at least
+       once
+     - 1 2
+   * - ``idft_mixed``
+     - a 1-PRB symbol pair beside a 270-PRB pair in both orders with no
+       gaps and no backpressure, then 16 jobs of random sizes and 1 to 3
+       symbols back to back
+     - 1 2
+   * - ``idft_abort``
+     - 24 jobs, every other one aborted: after its last whole symbol, part
+       way through a symbol (mid-fill) or right after a whole symbol
+       (mid-transform); every third aborted job holds its marker until its
+       last whole symbol has started to drain, which must then drain to
+       its end; normal jobs end with OK or READ_ERROR markers; at least one
+       symbol must be dropped and one must drain past an abort
+     - 1 2 3 4
+   * - ``idft_gate``
+     - ``gate_open`` low for 1 to 30 cycles after every last item of a
+       symbol, then low on 10% of all cycles
+     - 1 2
+   * - ``idft_reset``
+     - three resets 1 to 40 cycles after a symbol's last item is accepted
+       (one of the sizes being 3,240), each followed by new jobs without a
+       further reset, then six jobs that must run clean
+     - 1 2
+   * - ``idft_cycles``
+     - every size at the largest layer count, first one symbol alone and
+       then six back to back, with no gaps and no backpressure
+     - 1
+
 Test plan
 ---------
 
@@ -617,6 +734,9 @@ saturation removed, and is the double-precision model of target 3.
      - descriptor fields and validation, beat reads with error zeroing, the job loop, codeword streams and record
    * - ``aly_model_real.h``
      - ``run_job_real``, the job in double precision
+   * - ``aly_idft.h``
+     - the inverse DFT of ``aly_idft`` for one layer of one symbol, its radix
+       plan, twiddle tables and output order
    * - ``aly_model_cli.cpp``
      - command-line front end
 
@@ -674,6 +794,9 @@ Build outputs go to ``build/model``. The QAM check needs py3gpp 0.6.0.
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_units dv/tests/model/test_units.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tests/model -o build/model/test_job dv/tests/model/test_job.cpp dv/model/aly_model.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/aly_qam_table dv/tests/qam/aly_qam_table.cpp
+   g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_idft dv/tests/model/test_idft.cpp
+   g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/idft_cli dv/tests/model/idft_cli.cpp
+   python3 dv/tests/model/check_idft.py build/model/idft_cli build/model/idft
    pip install py3gpp==0.6.0
    python3 dv/tests/qam/check_qam.py build/model/aly_qam_table
    python3 dv/tests/model/check_cli.py build/model/aly_model_cli build/model/cli
@@ -738,13 +861,282 @@ that does not build, or a missing tool or package, as a failure.
    * - ``check_cli.py``
      - job files written from Python through ``aly_model_cli``: record
        fields, stream lengths, LLR signs, a beat error and an INVALID job
+   * - ``test_idft``
+     - the 53 sizes and their radix plans (1,200 and 3,240 as listed in
+       ``numerics.rst``), the output positions as a permutation, the kernel
+       constants against their table, QW and STEP_M against their formulas,
+       W(0) exact; the impulse at subcarrier 0 and the constant input
+       exactly; a single tone, and uniform, Gaussian, saturated and QAM data
+       at every size within 2^−9 of a direct sum in long double, bit-true
+       against double within 2^−9, and double within 10^−12; no output
+       saturation; zero input, inputs of ±1 and a layer 24 dB weaker, and a
+       doubled input that adds exactly one to E with the same mantissas
+   * - ``check_idft.py``
+     - inputs drawn by NumPy through ``idft_cli`` against
+       ``numpy.fft.ifft`` times M, at every size
+
+Inverse DFT
+~~~~~~~~~~~
+
+``aly_idft.h`` gives the transform of one layer of one symbol:
+
+.. code-block:: c++
+
+   template <typename T>
+   int idft_layer(const std::vector<T>& x_re, const std::vector<T>& x_im,
+                  std::vector<T>& z_re, std::vector<T>& z_im,
+                  IdftStats* stats = nullptr);
+
+``x`` holds the M subcarriers as ``eq_t`` integers (14 fraction bits), ``z``
+receives the M mantissas in natural order t = 0 … M − 1, and the return
+value is the block exponent E, so that Z_t = z_t · 2^(E − 14). With
+``int64_t`` the passes apply every rounding, saturation and table of
+``numerics.rst``, and QW and STEP_M are computed from their formulas in the
+model, not taken from the generated RTL tables. With ``double`` the same
+passes run with the same block-exponent rule (applied to the integer part
+of the peak) and with every rounding and saturation removed, and the kernel
+constants and twiddles are the exact cosines and sines, so the result is
+the exact transform to within 10^−12. ``idft_plan`` and ``idft_passes``
+give the radices in pass order and the pass count of a size,
+``idft_sizes`` lists the 53 sizes, and ``IdftStats`` returns the shift of
+every pass and counts the outputs that saturate.
+
+The table gives the largest normalized error ‖z · 2^(E − 14) − Z‖ / ‖Z‖ of
+the bit-true model per size against ``numpy.fft.ifft`` times M, over five
+inputs per size drawn by NumPy (uniform full scale, Gaussian, saturated,
+QAM levels and a single full-scale subcarrier), with the input that gave
+it. It was measured by
+``python3 dv/tests/model/check_idft.py build/model/idft_cli build/model/idft``,
+which ``dv/tests/model/run.sh`` runs. The limit of ``numerics.rst`` is 2^−9,
+and every size meets it. The worst case is 2^−9.89, at 2,304 with a single tone,
+and 2^−10.15 over the random inputs alone, at 3,240.
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - radices
+     - worst error
+     - input
+   * - 12
+     - 4, 3
+     - 2^−11.44
+     - gauss
+   * - 24
+     - 4, 2, 3
+     - 2^−11.12
+     - saturated
+   * - 36
+     - 4, 3, 3
+     - 2^−10.84
+     - uniform
+   * - 48
+     - 4, 4, 3
+     - 2^−10.91
+     - tone
+   * - 60
+     - 4, 3, 5
+     - 2^−10.81
+     - gauss
+   * - 72
+     - 4, 2, 3, 3
+     - 2^−10.58
+     - uniform
+   * - 96
+     - 4, 4, 2, 3
+     - 2^−10.59
+     - tone
+   * - 108
+     - 4, 3, 3, 3
+     - 2^−10.46
+     - tone
+   * - 120
+     - 4, 2, 3, 5
+     - 2^−10.71
+     - qam
+   * - 144
+     - 4, 4, 3, 3
+     - 2^−10.68
+     - gauss
+   * - 180
+     - 4, 3, 3, 5
+     - 2^−10.19
+     - tone
+   * - 192
+     - 4, 4, 4, 3
+     - 2^−10.59
+     - tone
+   * - 216
+     - 4, 2, 3, 3, 3
+     - 2^−9.94
+     - tone
+   * - 240
+     - 4, 4, 3, 5
+     - 2^−10.62
+     - tone
+   * - 288
+     - 4, 4, 2, 3, 3
+     - 2^−10.43
+     - gauss
+   * - 300
+     - 4, 3, 5, 5
+     - 2^−10.56
+     - qam
+   * - 324
+     - 4, 3, 3, 3, 3
+     - 2^−10.50
+     - saturated
+   * - 360
+     - 4, 2, 3, 3, 5
+     - 2^−10.47
+     - uniform
+   * - 384
+     - 4, 4, 4, 2, 3
+     - 2^−10.66
+     - gauss
+   * - 432
+     - 4, 4, 3, 3, 3
+     - 2^−10.20
+     - tone
+   * - 480
+     - 4, 4, 2, 3, 5
+     - 2^−10.57
+     - uniform
+   * - 540
+     - 4, 3, 3, 3, 5
+     - 2^−10.39
+     - saturated
+   * - 576
+     - 4, 4, 4, 3, 3
+     - 2^−10.48
+     - saturated
+   * - 600
+     - 4, 2, 3, 5, 5
+     - 2^−10.46
+     - saturated
+   * - 648
+     - 4, 2, 3, 3, 3, 3
+     - 2^−10.36
+     - saturated
+   * - 720
+     - 4, 4, 3, 3, 5
+     - 2^−10.42
+     - qam
+   * - 768
+     - 4, 4, 4, 4, 3
+     - 2^−10.67
+     - saturated
+   * - 864
+     - 4, 4, 2, 3, 3, 3
+     - 2^−10.29
+     - gauss
+   * - 900
+     - 4, 3, 3, 5, 5
+     - 2^−10.10
+     - tone
+   * - 960
+     - 4, 4, 4, 3, 5
+     - 2^−10.18
+     - tone
+   * - 972
+     - 4, 3, 3, 3, 3, 3
+     - 2^−10.33
+     - tone
+   * - 1,080
+     - 4, 2, 3, 3, 3, 5
+     - 2^−10.30
+     - uniform
+   * - 1,152
+     - 4, 4, 4, 2, 3, 3
+     - 2^−10.20
+     - qam
+   * - 1,200
+     - 4, 4, 3, 5, 5
+     - 2^−10.32
+     - gauss
+   * - 1,296
+     - 4, 4, 3, 3, 3, 3
+     - 2^−10.35
+     - saturated
+   * - 1,440
+     - 4, 4, 2, 3, 3, 5
+     - 2^−10.10
+     - tone
+   * - 1,500
+     - 4, 3, 5, 5, 5
+     - 2^−10.10
+     - tone
+   * - 1,536
+     - 4, 4, 4, 4, 2, 3
+     - 2^−10.47
+     - uniform
+   * - 1,620
+     - 4, 3, 3, 3, 3, 5
+     - 2^−10.26
+     - saturated
+   * - 1,728
+     - 4, 4, 4, 3, 3, 3
+     - 2^−10.36
+     - saturated
+   * - 1,800
+     - 4, 2, 3, 3, 5, 5
+     - 2^−10.20
+     - tone
+   * - 1,920
+     - 4, 4, 4, 2, 3, 5
+     - 2^−10.02
+     - tone
+   * - 1,944
+     - 4, 2, 3, 3, 3, 3, 3
+     - 2^−10.14
+     - tone
+   * - 2,160
+     - 4, 4, 3, 3, 3, 5
+     - 2^−10.04
+     - tone
+   * - 2,304
+     - 4, 4, 4, 4, 3, 3
+     - 2^−9.89
+     - tone
+   * - 2,400
+     - 4, 4, 2, 3, 5, 5
+     - 2^−10.23
+     - saturated
+   * - 2,592
+     - 4, 4, 2, 3, 3, 3, 3
+     - 2^−10.20
+     - gauss
+   * - 2,700
+     - 4, 3, 3, 3, 5, 5
+     - 2^−10.15
+     - tone
+   * - 2,880
+     - 4, 4, 4, 3, 3, 5
+     - 2^−10.16
+     - tone
+   * - 2,916
+     - 4, 3, 3, 3, 3, 3, 3
+     - 2^−10.18
+     - gauss
+   * - 3,000
+     - 4, 2, 3, 5, 5, 5
+     - 2^−10.23
+     - gauss
+   * - 3,072
+     - 4, 4, 4, 4, 4, 3
+     - 2^−10.25
+     - tone
+   * - 3,240
+     - 4, 2, 3, 3, 3, 3, 5
+     - 2^−10.15
+     - qam
 
 Not modelled yet
 ~~~~~~~~~~~~~~~~
 
-DFT-spread jobs are not modelled, because no section gives the bit-true
-arithmetic of ``aly_idft`` and ``aly_white``. ``run_job`` throws for a
-valid DFT-spread job, so a testbench that asks for one fails.
+DFT-spread jobs are not modelled by ``run_job``, which throws for a valid
+DFT-spread job, so a testbench that asks for one fails. The inverse DFT of
+``aly_idft`` is modelled on its own, as described under `Inverse DFT`_.
 
 Fixed-point loss
 ----------------
