@@ -582,6 +582,10 @@ class IdftBench {
         if (l < symbol.layers) {
           re = symbol.x_re[l][source.subcarrier];
           im = symbol.x_im[l][source.subcarrier];
+        } else {
+          // lanes beyond the job's layers must not reach the output
+          re = unit_.range(-kFullScale, kFullScale);
+          im = unit_.range(-kFullScale, kFullScale);
         }
       }
       top().eq_x_re[l] = uint32_t(re) & 0x3FFFF;
