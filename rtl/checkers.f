@@ -1,5 +1,6 @@
 rtl/checkers/aly_cfg_checker.sv
 rtl/checkers/aly_fifo_checker.sv
+rtl/checkers/aly_idft_checker.sv
 rtl/checkers/aly_kb_array_checker.sv
 rtl/checkers/aly_kb_checker.sv
 rtl/checkers/aly_kb_level_checker.sv
@@ -14,6 +15,7 @@ rtl/checkers/aly_stream_fork_checker.sv
 rtl/checkers/aly_wr_checker.sv
 rtl/checkers/aly_cfg_bind.sv
 rtl/checkers/aly_common_bind.sv
+rtl/checkers/aly_idft_bind.sv
 rtl/checkers/aly_kb_bind.sv
 rtl/checkers/aly_lin_bind.sv
 rtl/checkers/aly_llr_bind.sv
