@@ -62,4 +62,5 @@ rtl/idft/aly_idft_bank.sv
 rtl/idft/aly_idft_drain.sv
 rtl/idft/aly_idft_engine.sv
 rtl/idft/aly_idft_lane.sv
+rtl/idft/aly_idft_writeback.sv
 rtl/top/aly_top.sv

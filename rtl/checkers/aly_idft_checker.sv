@@ -12,7 +12,8 @@ module aly_idft_checker
     input logic                                                busy,
     input logic                                                mmse_idft_valid,
     input logic                                                mmse_idft_ready,
-    input eq_item_t                                            mmse_idft_item,
+    input item_hdr_t                                           mmse_idft_hdr,
+    input subcarrier_t                                         mmse_idft_subcarrier,
     input logic                                                idft_white_valid,
     input logic                                                idft_white_ready,
     input idft_item_t                                          idft_white_item,
@@ -77,10 +78,15 @@ module aly_idft_checker
   // ---------------------------------------------------------------------------
   // Handshakes
 
+  // Only the header and index of a held item must hold; the unit ignores
+  // the bias, gain and unused layer lanes.
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mmse_idft_valid && !mmse_idft_ready |=> mmse_idft_valid && $stable(
-      mmse_idft_item
+      mmse_idft_valid && !mmse_idft_ready |=> mmse_idft_valid
+      && $stable(
+      mmse_idft_hdr
+  ) && $stable(
+      mmse_idft_subcarrier
   ))
   else $error("aly_idft: eq producer changed a held item");
 
@@ -105,9 +111,9 @@ module aly_idft_checker
 
   a_subcarrier :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mmse_idft_valid && mmse_idft_ready && !mmse_idft_item.hdr.marker
-      |-> mmse_idft_item.subcarrier == (mmse_idft_item.hdr.symbol_first ? '0 : fill_count))
-  else $error("aly_idft: subcarrier %0d out of sequence", mmse_idft_item.subcarrier);
+      mmse_idft_valid && mmse_idft_ready && !mmse_idft_hdr.marker
+      |-> mmse_idft_subcarrier == (mmse_idft_hdr.symbol_first ? '0 : fill_count))
+  else $error("aly_idft: subcarrier %0d out of sequence", mmse_idft_subcarrier);
 
   // ---------------------------------------------------------------------------
   // Bank ownership and sub-bank ports
@@ -223,8 +229,8 @@ module aly_idft_checker
     if (!rst_n) begin
       marker_q.delete();
     end else begin
-      if (mmse_idft_valid && mmse_idft_ready && mmse_idft_item.hdr.marker) begin
-        marker_q.push_back(mmse_idft_item.hdr);
+      if (mmse_idft_valid && mmse_idft_ready && mmse_idft_hdr.marker) begin
+        marker_q.push_back(mmse_idft_hdr);
       end
       if (idft_white_valid && idft_white_ready && idft_white_item.hdr.marker) begin
         if (marker_q.size() == 0) begin

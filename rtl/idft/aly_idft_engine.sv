@@ -51,23 +51,6 @@ module aly_idft_engine
     layer_t layer;
   } point_ctrl_t;
 
-  // what the butterfly needs after its last point: write addresses and shift
-  typedef struct packed {
-    hi_t [LANES-1:0] hi;
-    lo_t [LANES-1:0] lo;
-    hi_t hi_step;
-    lo_t lo_step;
-    shift_t shift;
-    logic segment_last;
-  } group_info_t;
-
-  // control of one output in the write pipeline
-  typedef struct packed {
-    logic [LANES-1:0] lanes;
-    layer_t layer;
-    logic segment_end;
-  } out_ctrl_t;
-
   state_e state_q;
   logic [PASS_W-1:0] pass_q;
   layer_t layer_q;
@@ -140,38 +123,21 @@ module aly_idft_engine
   group_info_t group_info;
 
   // output serializer and write pipeline
-  logic serial_active_q;
-  logic [POINT_W-1:0] serial_point_q;
-  logic [2:0] serial_radix_q;
-  logic [LANES-1:0] serial_lanes_q;
-  layer_t serial_layer_q;
-  group_info_t serial_info_q;
-  hi_t serial_hi_offset_q;
-  lo_t serial_lo_offset_q;
-  logic serial_last;
   logic hold_load;
-  logic g_valid_q;
-  logic h_valid_q;
-  logic j_valid_q;
-  logic k_valid_q;
-  logic m_valid_q;
-  logic n_valid_q;
-  out_ctrl_t g_q;
-  out_ctrl_t h_q;
-  out_ctrl_t j_q;
-  out_ctrl_t k_q;
-  out_ctrl_t m_q;
-  layer_t n_layer_q;
-  logic n_segment_end_q;
-  hi_t [LANES-1:0] g_hi_q;
-  lo_t [LANES-1:0] g_lo_q;
-  access_t [LANES-1:0] h_access_q;
-  access_t [LANES-1:0] j_access_q;
-  access_t [LANES-1:0] k_access_q;
-  access_t [LANES-1:0] m_access_q;
+  logic serial_active;
+  logic [POINT_W-1:0] serial_point;
+  logic [LANES-1:0] serial_lanes;
+  shift_t serial_shift;
+  logic [LANES-1:0] twiddle_load;
+  logic [LANES-1:0] multiply_load;
+  logic [LANES-1:0] sum_load;
+  logic [LANES-1:0] out_load;
   peak_t [LANES-1:0] lane_magnitude;
-  peak_t [LANES-1:0] n_magnitude_q;
+  logic fold_valid;
+  layer_t fold_layer;
+  logic fold_segment_end;
   peak_t segment_peak;
+  logic write_empty;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -322,7 +288,7 @@ module aly_idft_engine
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           if (segment_go && (layer_q == layer_t'(layer))) begin
             ready_q[layer] <= 1'b0;
-          end else if (n_valid_q && n_segment_end_q && (n_layer_q == layer_t'(layer))) begin
+          end else if (fold_valid && fold_segment_end && (fold_layer == layer_t'(layer))) begin
             ready_q[layer] <= 1'b1;
           end
         end
@@ -414,7 +380,7 @@ module aly_idft_engine
       end else if (segment_go && (layer_q == layer_t'(layer))) begin
         exponent_q[layer] <= exponent_q[layer] + idft_exp_t'(segment_shift);
         peak_q[layer] <= '0;
-      end else if (n_valid_q && (n_layer_q == layer_t'(layer)) && (segment_peak > peak_q[layer])) begin
+      end else if (fold_valid && (fold_layer == layer_t'(layer)) && (segment_peak > peak_q[layer])) begin
         peak_q[layer] <= segment_peak;
       end
     end
@@ -622,8 +588,7 @@ module aly_idft_engine
   // ---------------------------------------------------------------------------
   // Butterfly lanes
 
-  assign hold_load   = f_valid_q && f_q.last;
-  assign serial_last = serial_active_q && (serial_point_q == serial_radix_q - 3'd1);
+  assign hold_load = f_valid_q && f_q.last;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     idft_cplx_t lane_point;
@@ -643,13 +608,13 @@ module aly_idft_engine
         .acc_point    (f_q.point),
         .acc_last     (f_q.last),
         .acc_phase    (f_phase_q[lane]),
-        .serial_load  (serial_active_q && serial_lanes_q[lane]),
-        .serial_point (serial_point_q),
-        .serial_shift (serial_info_q.shift),
-        .twiddle_load (g_valid_q && g_q.lanes[lane]),
-        .multiply_load(h_valid_q && h_q.lanes[lane]),
-        .sum_load     (j_valid_q && j_q.lanes[lane]),
-        .out_load     (k_valid_q && k_q.lanes[lane]),
+        .serial_load  (serial_active && serial_lanes[lane]),
+        .serial_point (serial_point),
+        .serial_shift (serial_shift),
+        .twiddle_load (twiddle_load[lane]),
+        .multiply_load(multiply_load[lane]),
+        .sum_load     (sum_load[lane]),
+        .out_load     (out_load[lane]),
         .out_point    (write_data[lane]),
         .out_magnitude(lane_magnitude[lane])
     );
@@ -658,130 +623,36 @@ module aly_idft_engine
   // ---------------------------------------------------------------------------
   // Output serializer and write pipeline
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      serial_active_q <= 1'b0;
-      g_valid_q <= 1'b0;
-      h_valid_q <= 1'b0;
-      j_valid_q <= 1'b0;
-      k_valid_q <= 1'b0;
-      m_valid_q <= 1'b0;
-      n_valid_q <= 1'b0;
-    end else begin
-      if (hold_load) begin
-        serial_active_q <= 1'b1;
-      end else if (serial_last) begin
-        serial_active_q <= 1'b0;
-      end
-      g_valid_q <= serial_active_q;
-      h_valid_q <= g_valid_q;
-      j_valid_q <= h_valid_q;
-      k_valid_q <= j_valid_q;
-      m_valid_q <= k_valid_q;
-      n_valid_q <= m_valid_q;
-    end
-  end
+  aly_idft_writeback #(
+      .NUM_LAYERS(NUM_LAYERS)
+  ) u_writeback (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .plan            (plan),
+      .layer_base      (layer_base),
+      .hold_load       (hold_load),
+      .hold_radix      (f_q.radix),
+      .hold_lanes      (f_q.lanes),
+      .hold_layer      (f_q.layer),
+      .hold_info       (f_info_q),
+      .serial_active   (serial_active),
+      .serial_point    (serial_point),
+      .serial_lanes    (serial_lanes),
+      .serial_shift    (serial_shift),
+      .twiddle_load    (twiddle_load),
+      .multiply_load   (multiply_load),
+      .sum_load        (sum_load),
+      .out_load        (out_load),
+      .lane_magnitude  (lane_magnitude),
+      .write_access    (write_access),
+      .fold_valid      (fold_valid),
+      .fold_layer      (fold_layer),
+      .fold_segment_end(fold_segment_end),
+      .segment_peak    (segment_peak),
+      .empty           (write_empty)
+  );
 
-  always_ff @(posedge clk) begin
-    if (hold_load) begin
-      serial_point_q <= '0;
-      serial_radix_q <= f_q.radix;
-      serial_lanes_q <= f_q.lanes;
-      serial_layer_q <= f_q.layer;
-      serial_info_q <= f_info_q;
-      serial_hi_offset_q <= '0;
-      serial_lo_offset_q <= '0;
-    end else if (serial_active_q) begin
-      serial_point_q <= serial_point_q + 1'b1;
-      serial_hi_offset_q <= serial_hi_offset_q + serial_info_q.hi_step;
-      serial_lo_offset_q <= serial_lo_offset_q + serial_info_q.lo_step;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (serial_active_q) begin
-      g_q.lanes <= serial_lanes_q;
-      g_q.layer <= serial_layer_q;
-      g_q.segment_end <= serial_info_q.segment_last && serial_last;
-      for (int lane = 0; lane < LANES; lane++) begin
-        g_hi_q[lane] <= serial_info_q.hi[lane] | serial_hi_offset_q;
-        g_lo_q[lane] <= serial_info_q.lo[lane] + serial_lo_offset_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (g_valid_q) begin
-      h_q.lanes <= g_q.lanes;
-      h_q.layer <= g_q.layer;
-      h_q.segment_end <= g_q.segment_end;
-      for (int lane = 0; lane < LANES; lane++) begin
-        h_access_q[lane].valid <= g_q.lanes[lane];
-        h_access_q[lane].sub_bank <= sub_bank_of(
-            g_hi_q[lane][3:0], g_lo_q[lane][1:0], plan.hi_bits[0], plan.lo_size[1:0], g_q.layer
-        );
-        h_access_q[lane].row <= row_of(
-            g_hi_q[lane], g_lo_q[lane], plan.hi_bits, layer_base[g_q.layer]
-        );
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (h_valid_q) begin
-      j_q.lanes <= h_q.lanes;
-      j_q.layer <= h_q.layer;
-      j_q.segment_end <= h_q.segment_end;
-      j_access_q <= h_access_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (j_valid_q) begin
-      k_q.lanes <= j_q.lanes;
-      k_q.layer <= j_q.layer;
-      k_q.segment_end <= j_q.segment_end;
-      k_access_q <= j_access_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (k_valid_q) begin
-      m_q.lanes <= k_q.lanes;
-      m_q.layer <= k_q.layer;
-      m_q.segment_end <= k_q.segment_end;
-      m_access_q <= k_access_q;
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      write_access[lane] = m_access_q[lane];
-      write_access[lane].valid = m_valid_q && m_access_q[lane].valid;
-    end
-  end
-
-  // largest magnitude written, folded into the layer's peak one cycle later
-  always_ff @(posedge clk) begin
-    if (m_valid_q) begin
-      n_layer_q <= m_q.layer;
-      n_segment_end_q <= m_q.segment_end;
-      for (int lane = 0; lane < LANES; lane++) begin
-        n_magnitude_q[lane] <= m_q.lanes[lane] ? lane_magnitude[lane] : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    segment_peak = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (n_magnitude_q[lane] > segment_peak) begin
-        segment_peak = n_magnitude_q[lane];
-      end
-    end
-  end
-
-  assign pipe_empty = !(a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q || f_valid_q
-      || serial_active_q || g_valid_q || h_valid_q || j_valid_q || k_valid_q || m_valid_q || n_valid_q);
+  assign pipe_empty = !(a_valid_q || b_valid_q || c_valid_q || d_valid_q || e_valid_q || f_valid_q)
+      && write_empty;
 
 endmodule

@@ -53,6 +53,16 @@ package aly_idft_pkg;
     row_t row;
   } access_t;
 
+  // what a butterfly needs after its last point: write addresses and shift
+  typedef struct packed {
+    hi_t [LANES-1:0] hi;
+    lo_t [LANES-1:0] lo;
+    hi_t hi_step;
+    lo_t lo_step;
+    shift_t shift;
+    logic segment_last;
+  } group_info_t;
+
   // lane order of a pass, see the unit document
   typedef enum logic [1:0] {
     ORDER_HI_LOW  = 2'd0,
