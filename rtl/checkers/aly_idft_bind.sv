@@ -56,6 +56,7 @@ bind aly_idft aly_idft_checker #(
     }),
     .first_accept(data_accept && in_first),
     .data_accept(data_accept),
+    .write_lane_load(write_lane_load),
     .write_valid(write_valid_q),
     .engine_done(engine_done),
     .order_push(order_push),
@@ -100,7 +101,7 @@ bind aly_idft aly_idft_checker #(
     .drain_start(drain_start),
     .drain_issue(u_drain.issue),
     .drain_read_valid(u_drain.read_valid_q),
-    .control_state(64'({
+    .control_state(({
       u_engine.state_q,
       u_engine.pass_q,
       u_engine.layer_q,

@@ -4,75 +4,80 @@ module aly_idft_checker
   import aly_pkg::*;
   import aly_idft_pkg::*;
 #(
-    parameter int unsigned NUM_LAYERS = LAYERS_MAX
+    parameter int unsigned NUM_LAYERS = LAYERS_MAX,
+    // state, pass, layer, point, ready, spacing and radix of the engine,
+    // bank states, drops and pointers, and the drain's active flag
+    localparam int unsigned CONTROL_BITS = 3 + PASS_W + LAYER_W + POINT_W + NUM_LAYERS + 4 + 3
+        + BANKS * 3 + BANKS + 3 + 1
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                gate_open,
-    input logic                                                busy,
-    input logic                                                mmse_idft_valid,
-    input logic                                                mmse_idft_ready,
-    input item_hdr_t                                           mmse_idft_hdr,
-    input subcarrier_t                                         mmse_idft_subcarrier,
-    input logic                                                idft_white_valid,
-    input logic                                                idft_white_ready,
-    input idft_item_t                                          idft_white_item,
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  gate_open,
+    input logic                                                  busy,
+    input logic                                                  mmse_idft_valid,
+    input logic                                                  mmse_idft_ready,
+    input item_hdr_t                                             mmse_idft_hdr,
+    input subcarrier_t                                           mmse_idft_subcarrier,
+    input logic                                                  idft_white_valid,
+    input logic                                                  idft_white_ready,
+    input idft_item_t                                            idft_white_item,
     // bank use
-    input logic        [     BANKS-1:0][                  2:0] bank_state,
-    input logic                                                fill_write,
-    input logic                                                fill_bank,
-    input logic                                                engine_active,
-    input logic                                                engine_bank,
-    input logic                                                drain_active,
-    input logic                                                drain_bank,
-    input access_t     [     BANKS-1:0][            LANES-1:0] bank_read,
-    input access_t     [     BANKS-1:0][            LANES-1:0] bank_write,
-    input subcarrier_t                                         fill_count,
+    input logic        [       BANKS-1:0][                  2:0] bank_state,
+    input logic                                                  fill_write,
+    input logic                                                  fill_bank,
+    input logic                                                  engine_active,
+    input logic                                                  engine_bank,
+    input logic                                                  drain_active,
+    input logic                                                  drain_bank,
+    input access_t     [       BANKS-1:0][            LANES-1:0] bank_read,
+    input access_t     [       BANKS-1:0][            LANES-1:0] bank_write,
+    input subcarrier_t                                           fill_count,
     // block floating point
-    input logic                                                segment_go,
-    input layer_t                                              segment_layer,
-    input shift_t                                              segment_shift,
-    input idft_exp_t   [NUM_LAYERS-1:0]                        engine_exponent,
-    input logic        [     LANES-1:0]                        serial_lanes,
-    input logic                                                serial_active,
-    input logic                                                hold_load,
-    input logic                                                serial_last,
-    input logic        [     LANES-1:0][ACC_W*2*RADIX_MAX-1:0] lane_hold,
-    input logic        [   POINT_W-1:0]                        serial_point,
-    input shift_t                                              serial_shift,
-    input logic        [     LANES-1:0]                        sum_lanes,
-    input logic                                                sum_valid,
-    input logic        [     LANES-1:0][    TWIDDLE_SUM_W-1:0] lane_sum_re,
-    input logic        [     LANES-1:0][    TWIDDLE_SUM_W-1:0] lane_sum_im,
+    input logic                                                  segment_go,
+    input layer_t                                                segment_layer,
+    input shift_t                                                segment_shift,
+    input idft_exp_t   [  NUM_LAYERS-1:0]                        engine_exponent,
+    input logic        [       LANES-1:0]                        serial_lanes,
+    input logic                                                  serial_active,
+    input logic                                                  hold_load,
+    input logic                                                  serial_last,
+    input logic        [       LANES-1:0][ACC_W*2*RADIX_MAX-1:0] lane_hold,
+    input logic        [     POINT_W-1:0]                        serial_point,
+    input shift_t                                                serial_shift,
+    input logic        [       LANES-1:0]                        sum_lanes,
+    input logic                                                  sum_valid,
+    input logic        [       LANES-1:0][    TWIDDLE_SUM_W-1:0] lane_sum_re,
+    input logic        [       LANES-1:0][    TWIDDLE_SUM_W-1:0] lane_sum_im,
     // load enables for the activity count
-    input logic                                                first_accept,
-    input logic                                                data_accept,
-    input logic                                                write_valid,
-    input logic                                                engine_done,
-    input logic                                                order_push,
-    input logic                                                order_pop,
-    input logic                                                out_push,
-    input logic                                                engine_setup,
-    input logic                                                pass_load,
-    input logic                                                group_end,
-    input logic                                                issue,
-    input logic                                                point_zero,
-    input logic        [          11:0]                        stage_valid,
-    input logic        [           4:0]                        stage_first,
-    input logic        [     LANES-1:0]                        lanes_c,
-    input logic        [     LANES-1:0]                        lanes_d,
-    input logic                                                radix_d_odd,
-    input logic        [     LANES-1:0]                        lanes_e,
-    input logic        [     LANES-1:0]                        lanes_f,
-    input logic                                                last_f,
-    input logic        [     LANES-1:0]                        lanes_g,
-    input logic        [     LANES-1:0]                        lanes_h,
-    input logic        [     LANES-1:0]                        lanes_j,
-    input logic        [     LANES-1:0]                        lanes_k,
-    input logic                                                drain_start,
-    input logic                                                drain_issue,
-    input logic                                                drain_read_valid,
-    input logic        [          63:0]                        control_state
+    input logic                                                  first_accept,
+    input logic                                                  data_accept,
+    input logic        [  NUM_LAYERS-1:0]                        write_lane_load,
+    input logic                                                  write_valid,
+    input logic                                                  engine_done,
+    input logic                                                  order_push,
+    input logic                                                  order_pop,
+    input logic                                                  out_push,
+    input logic                                                  engine_setup,
+    input logic                                                  pass_load,
+    input logic                                                  group_end,
+    input logic                                                  issue,
+    input logic                                                  point_zero,
+    input logic        [            11:0]                        stage_valid,
+    input logic        [             4:0]                        stage_first,
+    input logic        [       LANES-1:0]                        lanes_c,
+    input logic        [       LANES-1:0]                        lanes_d,
+    input logic                                                  radix_d_odd,
+    input logic        [       LANES-1:0]                        lanes_e,
+    input logic        [       LANES-1:0]                        lanes_f,
+    input logic                                                  last_f,
+    input logic        [       LANES-1:0]                        lanes_g,
+    input logic        [       LANES-1:0]                        lanes_h,
+    input logic        [       LANES-1:0]                        lanes_j,
+    input logic        [       LANES-1:0]                        lanes_k,
+    input logic                                                  drain_start,
+    input logic                                                  drain_issue,
+    input logic                                                  drain_read_valid,
+    input logic        [CONTROL_BITS-1:0]                        control_state
 );
 
   // ---------------------------------------------------------------------------
@@ -261,7 +266,8 @@ module aly_idft_checker
       item_hdr_t
   ) + PLAN_BITS + LAYER_COUNT_W + NUM_LAYERS * ROW_W;
   localparam int unsigned FILL_BITS = HI_W + LO_W;
-  localparam int unsigned WRITE_BITS = 2 + HI_W + LO_W + NUM_LAYERS * 2 * EQ_W;
+  localparam int unsigned WRITE_BITS = 2 + HI_W + LO_W;
+  localparam int unsigned WRITE_POINT_BITS = 2 * EQ_W;
   localparam int unsigned BANK_PEAK_BITS = NUM_LAYERS * PEAK_W;
   localparam int unsigned BANK_EXP_BITS = NUM_LAYERS * IDFT_EXP_W;
   localparam int unsigned QUEUE_POINTER_BITS = 7;
@@ -299,10 +305,9 @@ module aly_idft_checker
   localparam int unsigned DRAIN_DATA_BITS = 1 + SUBCARRIER_W + LANES * SUB_BANK_W;
   // registers that load on every edge, and control state counted when it changes
   localparam int unsigned ALWAYS_BITS = 1 + 1 + 12 + 1 + 2;
-  localparam int unsigned CONTROL_BITS = 64;
 
   localparam int unsigned FLOP_BITS = BANKS * (SYMBOL_BITS + BANK_PEAK_BITS + BANK_EXP_BITS)
-      + FILL_BITS + WRITE_BITS + 4 * ORDER_BITS + 4 * ITEM_BITS + 2 * QUEUE_POINTER_BITS
+      + FILL_BITS + WRITE_BITS + NUM_LAYERS * WRITE_POINT_BITS + 4 * ORDER_BITS + 4 * ITEM_BITS + 2 * QUEUE_POINTER_BITS
       + PASS_BITS + SHIFT_W + NUM_LAYERS * LAYER_STATE_BITS + CURSOR_BITS + HI_W + LO_W
       + A_BITS + B_BITS + C_BITS + 3 * CTRL_BITS + A_INFO_BITS + B_INFO_BITS + C_INFO_BITS
       + 3 * PHASE_INFO_BITS + SERIAL_BITS + G_BITS + 4 * WRITE_STAGE_BITS + N_BITS
@@ -317,7 +322,7 @@ module aly_idft_checker
     return longint'($countones(lanes)) * longint'(width);
   endfunction
 
-  logic [63:0] control_state_q;
+  logic [CONTROL_BITS-1:0] control_state_q;
   longint unsigned edge_bits;
   longint unsigned enable_bits_q;
   longint unsigned edges_q;
@@ -328,6 +333,7 @@ module aly_idft_checker
     edge_bits = longint'(ALWAYS_BITS);
     edge_bits += bits_if(first_accept, SYMBOL_BITS);
     edge_bits += bits_if(data_accept, FILL_BITS + WRITE_BITS);
+    edge_bits += longint'($countones(write_lane_load)) * longint'(WRITE_POINT_BITS);
     edge_bits += bits_if(write_valid, BANK_PEAK_BITS);
     edge_bits += bits_if(engine_done, BANK_EXP_BITS);
     edge_bits += bits_if(order_push, ORDER_BITS);

@@ -75,6 +75,7 @@ module aly_idft
   hi_t write_hi_q;
   lo_t write_lo_q;
   eq_cplx_t [NUM_LAYERS-1:0] write_point_q;
+  logic [NUM_LAYERS-1:0] write_lane_load;
   access_t [LANES-1:0] fill_access;
   idft_cplx_t [LANES-1:0] fill_data;
 
@@ -208,7 +209,21 @@ module aly_idft
       write_first_q <= in_first;
       write_hi_q    <= in_first ? '0 : fill_hi_q;
       write_lo_q    <= in_first ? '0 : fill_lo_q;
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+    end
+  end
+
+  // only the job's layers load
+  always_comb begin
+    layer_count_t fill_layers;
+    fill_layers = in_first ? in_layers : bank_layers_q[fill_bank_q];
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      write_lane_load[layer] = data_accept && (3'(layer) < fill_layers);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (write_lane_load[layer]) begin
         write_point_q[layer] <= mmse_idft_item.x_eq[layer];
       end
     end
