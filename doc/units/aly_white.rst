@@ -1,0 +1,273 @@
+aly_white
+=========
+
+``aly_white`` turns the time samples of a DFT-spread symbol into a problem
+that ``aly_qr`` and ``aly_lin`` solve as they would a CP-OFDM one. For each
+symbol it sums the group inverses G^−1 that ``aly_mmse`` sends, forms the
+time-domain channel Φ and the residual covariance Σ_w, factors Σ_w and
+sends the whitened channel V^H Φ to ``aly_qr`` as one channel group. It then
+scales every time sample to constellation units, whitens it for ``aly_qr``
+and passes the unwhitened estimate with its bias and gain to ``aly_lin``.
+The arithmetic is in the "Whitening" section of ``numerics.rst``. The unit
+is part of the large build only.
+
+.. code-block:: text
+
+   mmse_white -> accumulator -> solve (mean, Σw, Cholesky, Hw, bias, gain)
+                                  |                 |
+                                  |          white_qr_chan FIFO -> white_qr_chan
+                                  v
+                           slot 0 / slot 1 (V, bias, gain, 1/sqrt(M))
+                                  |
+   idft_white  ---------------> apply (scale, whiten) -> white_qr_re FIFO -> white_qr_re
+                                                      -> white_lin FIFO   -> white_lin
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``aly_white``
+     - stream control, group accumulator, the two symbol slots, marker
+       join, the three output FIFOs, ``busy``
+   * - ``aly_white_solve``
+     - sequential solver with one ``aly_rsqrt`` and one ``aly_recip``,
+       working registers for D, S and V, write-back of every component
+   * - ``aly_white_cursor``
+     - order of the components of each solver phase and their products
+   * - ``aly_white_mac``
+     - the solver's one real multiplier, accumulator and rounding shift
+   * - ``aly_white_apply``
+     - per-sample scaling by 1/√M and the block exponents, whitening by V^H
+   * - ``aly_white_pkg``
+     - internal formats and the slot type
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - gated clock and synchronized reset
+   * - ``gate_open``
+     - in
+     - logic
+     - registered open state of the gate; both input readies are ANDed with it
+   * - ``busy``
+     - out
+     - logic
+     - a group sum, solve, slot, sample or output item is held anywhere in the unit
+   * - ``cfg_all_job``
+     - in
+     - ``job_t [NUM_CTX-1:0]``
+     - context table; ``det_linear``, ``seed_en``, ``layers`` and ``num_prb`` are read
+   * - ``mmse_white_valid``, ``_ready``, ``_item``
+     - in, out, in
+     - ``ginv_item_t``
+     - group inverses of DFT-spread jobs and their markers
+   * - ``idft_white_valid``, ``_ready``, ``_item``
+     - in, out, in
+     - ``idft_item_t``
+     - time samples and markers
+   * - ``white_qr_chan_valid``, ``_ready``, ``_item``
+     - out, in, out
+     - ``chan_item_t``
+     - one whitened channel group per symbol of a K-best job, then the marker
+   * - ``white_qr_re_valid``, ``_ready``, ``_item``
+     - out, in, out
+     - ``re_item_t``
+     - one item per time sample, then the marker
+   * - ``white_lin_valid``, ``_ready``, ``_item``
+     - out, in, out
+     - ``eq_item_t``
+     - one item per time sample, then the marker
+
+The parameter is ``NUM_LAYERS`` (4). Lanes of the packed types at or beyond
+the job's layer count are driven as zero.
+
+Streams
+-------
+
+A job whitens when ``det_linear`` is clear and ``layers`` is above 1. Every
+other DFT-spread job is linear here, and it gets no factorization.
+
+The group input holds, per symbol, the symbol's N = M/G groups in order,
+the first with ``symbol_first`` and the last with ``symbol_last``, and the
+job ends with its marker. The sample input is the output of ``aly_idft``
+(``units/aly_idft.rst``). Symbols arrive on both inputs in the same order.
+
+The outputs carry the following, in job and symbol order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - whitening job
+     - linear job
+   * - ``white_qr_chan``
+     - per symbol, one group of L columns (``group`` 0, ``layer`` l, ``h``
+       column l of Hw, ``symbol_first`` on column 0, ``symbol_last`` on
+       column L − 1); the job's marker
+     - the job's marker only
+   * - ``white_qr_re``
+     - per sample t, ``subcarrier`` t and ``y`` the whitened sample w; the
+       job's marker
+     - per sample t, ``subcarrier`` t and a zero payload; the job's marker
+   * - ``white_lin``
+     - per sample t, x̂, bias and gain when ``seed_en`` is set, else a zero
+       payload; the job's marker
+     - per sample t, x̂, bias and gain; the job's marker
+
+A sample item carries the header of its time sample, and a channel column
+the context and symbol of its symbol with status OK. The markers are given
+under "Operation".
+
+In DFT-spread jobs ``aly_qr`` takes one channel group for all M samples of
+a symbol, instead of one per G REs. For a linear job it drops the channel
+marker and passes the samples with a zero payload, as it does for a linear
+CP-OFDM job.
+
+Operation
+---------
+
+The accumulator loads the sum A from the first group of a symbol, adds
+every further group, and counts the groups. When the last group of the
+symbol is accepted, the sums and the count pass to the solver, and the
+accumulator takes the next symbol once the solver has read them.
+
+The solver starts a symbol when it is idle and one of the two slots is
+free. It computes D and, for a linear job, only the bias and gain. For a
+whitening job it goes on to Σ_w, the Cholesky factorization and Hw, writing
+the L columns of Hw to the channel FIFO as they are finished. The slot
+receives V, the bias and gain of every layer and (Ym, Em) for the job's M.
+
+The apply stage takes the time samples of the oldest ready slot. After the
+last sample of its symbol is taken the next slot becomes the head, and the
+slot is freed when that sample leaves the apply stage, which reads the slot
+until then. The group input stalls while the accumulator holds a complete
+symbol that the solver has not read, which happens while the solver is busy
+or both slots are reserved. The sample input stalls until the slot of its
+symbol is ready, so a small symbol whose transform is short waits for its
+solve.
+
+Markers. A marker on the group input is taken once the solver is idle, no
+complete sum waits for it, the channel FIFO has room, and no earlier group
+marker is pending. It drops a partial sum (which only an abort leaves), goes
+into the channel FIFO behind the channel groups of its job, and stays
+pending. The marker of the same job on the sample input is taken once that
+group marker is pending and no sum, solve or slot of the job is left. It
+then passes through the apply stage, so it leaves on ``white_qr_re`` and
+``white_lin`` behind the job's last sample. The channel marker carries the
+header of the group marker and the other two that of the sample marker.
+
+While a marker is at the head of the sample input, a solved slot of its job
+at the head of the slots is freed if none of its samples has been taken,
+one slot per cycle. Such a symbol was dropped by ``aly_idft`` on an abort,
+because ``aly_idft`` drains every symbol it has started before it passes the
+marker. Its channel group has already gone to ``aly_qr``, which drops it at
+the job's marker. For a job that ends normally no partial sum or slot is
+dropped, and the checker asserts this for every marker whose status is not
+ABORTED.
+
+Rates and latency
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - group input
+     - one group per cycle
+   * - sample input, whitening job
+     - one sample per 2 cycles
+   * - sample input, linear job
+     - one sample per cycle
+   * - sample accepted to ``white_qr_re_valid`` and ``white_lin_valid``
+     - 8 cycles when the output FIFOs are empty
+   * - solve, last group of a symbol accepted to slot ready
+     - see the solver schedule below
+   * - output FIFO depth, ``white_qr_re`` and ``white_lin``
+     - 9 each
+   * - channel FIFO depth
+     - 4
+
+A sample is accepted only when both sample FIFOs have room for every
+sample in flight. The check counts the seven apply stages and the item at
+the FIFO output, so a depth of 9 is the least that keeps one sample per
+cycle flowing.
+
+Solver schedule. The solver forms every result component as a sum of real
+products, one product per cycle, and writes it back 4 cycles after its last
+product issues. A result that feeds a later product is therefore written
+before it is read, and no hazard check is needed. Each Cholesky step waits
+for ``aly_rsqrt``, and the bias and gain wait for ``aly_recip``. From solver
+start to a ready slot the schedule takes the cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - cycles
+   * - whitening, 4 layers
+     - 931
+   * - whitening, 3 layers
+     - 455
+   * - whitening, 2 layers
+     - 175
+   * - linear, 1 to 4 layers
+     - 17 to 35
+
+One solve is needed per symbol, against at least 11,893 cycles per symbol
+at air rate, and the solve of a symbol overlaps the transform of the one
+before it. Only back-to-back symbols of very small allocations, not paced at
+air rate, wait for the solver.
+
+Every multiply of the solver splits its operands (up to 38 × 31 bits) into
+four partial products of at most 20 × 17 bits in one stage and adds them to
+the accumulator in the next. The apply stage splits each 30-bit factor entry
+into a high and a low half, which use the same multipliers on the two cycles
+of a whitened sample.
+
+Power
+-----
+
+The accumulator, the solver registers and the slots load only on the
+cycles that change them, and only for layers below the job's layer count.
+The apply stage loads its multiplier operands only for whitening jobs and
+the scaling registers only for layers below the layer count. Markers move
+only header registers.
+
+Timing
+------
+
+Every multiply has a stage of its own and stays within about 20 × 17 bits.
+The deepest stages are the row sum of the apply stage, which adds up to 16
+partial products of one row, and the accumulate stage of the solver, which
+adds four partial products to a 72-bit sum. The unit has not yet been
+synthesized or timed.
+
+Size
+----
+
+Yosys counts 16,550 flop bits in the unit (``read_slang --no-implicit-memories
+-f rtl/white.f --top aly_white``, then ``proc``, ``opt_clean``, ``wreduce``
+and ``stat -width``). The two sample FIFOs hold about a third of
+them.
+
+Reset
+-----
+
+Reset empties the accumulator, the slots, the solver and the output FIFOs.
+Both input readies and every output valid are low while ``rst_n`` is low,
+and the readies stay low until the first clock edge after its release.
