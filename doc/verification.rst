@@ -547,21 +547,24 @@ no port moving, and the cycle budget is 40 million.
        way through a symbol (mid-fill) or right after a whole symbol
        (mid-transform); every third aborted job holds its marker until its
        last whole symbol has started to drain, which must then drain to
-       its end; normal jobs end with OK or READ_ERROR markers; at least one
-       symbol must be dropped and one must drain past an abort
+       its end; the other jobs end with OK or READ_ERROR markers, or are
+       INVALID jobs with a field code and no symbols; at least one symbol
+       must be dropped and one must drain past an abort
      - 1 2 3 4
    * - ``idft_gate``
      - ``gate_open`` low for 1 to 30 cycles after every last item of a
        symbol, then low on 10% of all cycles
      - 1 2
    * - ``idft_reset``
-     - three resets 1 to 40 cycles after a symbol's last item is accepted
-       (one of the sizes being 3,240), each followed by new jobs without a
-       further reset, then six jobs that must run clean
+     - three resets, the first and third 1 to 40 cycles after a symbol's
+       last item is accepted (in the transform), the second 1 to 12 cycles
+       after a symbol starts to drain, with one job of 3,240 in each round;
+       each is followed by new jobs without a further reset, and six jobs
+       that must run clean come last
      - 1 2
    * - ``idft_cycles``
      - every size at the largest layer count, first one symbol alone and
-       then six back to back, with no gaps and no backpressure
+       then ten back to back, with no gaps and no backpressure
      - 1
 
 Test plan

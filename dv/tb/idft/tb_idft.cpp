@@ -19,6 +19,7 @@ constexpr int kLayersMax = 4;
 constexpr int kContexts = 8;
 constexpr int kSymbolsMax = 14;
 constexpr int kStatusOk = 0;
+constexpr int kStatusInvalid = 1;
 constexpr int kStatusReadError = 2;
 constexpr int kStatusAborted = 4;
 constexpr int64_t kFullScale = (int64_t(1) << 17) - 1;
@@ -165,6 +166,8 @@ struct RunOptions {
   // reset this many cycles after the given symbol's last item is accepted
   int reset_symbol = -1;  // index among the run's symbols
   int reset_delay = 0;
+  // count the delay from the symbol's first output instead
+  bool reset_draining = false;
 };
 
 class IdftBench {
@@ -301,8 +304,12 @@ class IdftBench {
           job.wait_drain = true;
           if (job.cut_symbol == 0) job.cut_items = m;
         }
-      } else if (i % 4 == 2) {
+      } else if (i % 8 == 2) {
         job.status = kStatusReadError;
+      } else if (i % 8 == 6) {
+        job.status = kStatusInvalid;
+        job.field = int(unit_.range(1, 10));
+        job.symbols = 0;
       }
       jobs.push_back(job);
     }
@@ -346,7 +353,8 @@ class IdftBench {
       RunOptions options;
       options.reset_first = round == 0;
       options.reset_symbol = int(unit_.range(1, 4));
-      options.reset_delay = int(unit_.range(1, 40));
+      options.reset_draining = round == 1;
+      options.reset_delay = int(unit_.range(1, round == 1 ? 12 : 40));
       run_jobs(jobs, Pacing{0.1, 0.2, Gate::kOpen}, options);
     }
     std::vector<JobSpec> jobs;
@@ -357,8 +365,9 @@ class IdftBench {
     unit_.check(symbols_finished() > 0, "no symbol finished after the resets");
   }
 
-  // Time one symbol alone and six back to back at every size, at the
-  // largest layer count, with no gaps and no backpressure.
+  // Time one symbol alone and ten back to back at every size, at the
+  // largest layer count, with no gaps and no backpressure. The interval is
+  // taken over the last six, once the banks are in their steady state.
   void test_cycles() {
     std::vector<std::array<double, 4>> rows;
     for (int m : aly_model::idft_sizes()) {
@@ -373,14 +382,14 @@ class IdftBench {
       if (current_.empty() || !current_[0].finished) break;
       const double latency = double(current_[0].last_out - current_[0].first_in);
 
-      job.symbols = 6;
+      job.symbols = 10;
       std::vector<JobSpec> train = {job};
       RunOptions options;
       options.reset_first = false;
       run_jobs(train, Pacing{0.0, 0.0, Gate::kOpen}, options);
-      if (current_.size() != 6 || !current_[5].finished) break;
-      const double interval = double(current_[5].last_out - current_[1].last_out) / 4.0;
-      const double fill = double(current_[5].last_in - current_[1].last_in) / 4.0;
+      if (current_.size() != 10 || !current_[9].finished) break;
+      const double interval = double(current_[9].last_out - current_[3].last_out) / 6.0;
+      const double fill = double(current_[9].last_in - current_[3].last_in) / 6.0;
       unit_.note("RESULT size %4d layers %d: %.0f cycles first input to last output, %.1f "
                  "cycles per symbol back to back (input side %.1f)",
                  m, job.layers, latency, interval, fill);
@@ -452,7 +461,7 @@ class IdftBench {
       marker.hdr.status = spec.aborted ? kStatusAborted : spec.status;
       marker.hdr.field = spec.field;
       marker.hdr.ctx = ctx;
-      marker.hdr.symbol = spec.first_symbol + spec.symbols - 1;
+      marker.hdr.symbol = std::max(0, spec.first_symbol + spec.symbols - 1);
       entries_.push_back(marker);
       InItem item;
       item.job = j;
@@ -712,6 +721,10 @@ class IdftBench {
       if (accepted_markers > output_markers || holds_symbol(head))
         unit_.check(top().busy, "busy low while the unit holds items");
 
+      if (options.reset_draining && reset_at < 0 && options.reset_symbol >= 0 &&
+          current_[size_t(options.reset_symbol)].started)
+        reset_at = int64_t(unit_.cycle()) + options.reset_delay;
+
       // output: compare with the head of the expected order
       bool moved = false;
       if (top().time_valid) {
@@ -790,7 +803,7 @@ class IdftBench {
           symbol.last_in = unit_.cycle();
           if (item.hdr.last) {
             if (pacing.gate == Gate::kBetween) gate_hold = int(unit_.range(1, 30));
-            if (item.symbol == options.reset_symbol)
+            if (item.symbol == options.reset_symbol && !options.reset_draining)
               reset_at = int64_t(unit_.cycle()) + options.reset_delay;
           }
         }
