@@ -499,8 +499,8 @@ a symbol has left, the mantissas and exponents that the port gave are
 scaled by 2^E and compared with a direct sum of the exact transform in
 double precision. The normalized error of every layer that is not all zero
 must be at most 2^−9. ``bias``, ``gain`` and the ``x_eq`` lanes beyond the
-job's layers are driven with new random values on every cycle, because
-they must not reach the output.
+job's layers carry new random values with every item and on idle cycles,
+held while an item waits, because they must not reach the output.
 
 The testbench keeps the expected output order, which is every symbol and
 marker in input order. A symbol has started to drain once its t = 0 item is

@@ -571,6 +571,17 @@ class IdftBench {
                   item.exponent[3]);
   }
 
+  // Draw the fields the unit must not use. They change with every new item
+  // and on idle cycles, and hold while an item waits.
+  void draw_unused() {
+    for (int l = 0; l < kLayersMax; ++l) {
+      unused_bias_[l] = uint32_t(unit_.range(0, 0x3FFFF));
+      unused_gain_[l] = uint32_t(unit_.range(0, 0x3FFFF));
+      unused_re_[l] = unit_.range(-kFullScale, kFullScale);
+      unused_im_[l] = unit_.range(-kFullScale, kFullScale);
+    }
+  }
+
   void drive_input(const InItem* item) {
     top().eq_valid = item != nullptr;
     const InItem blank;
@@ -592,16 +603,14 @@ class IdftBench {
           re = symbol.x_re[l][source.subcarrier];
           im = symbol.x_im[l][source.subcarrier];
         } else {
-          // lanes beyond the job's layers must not reach the output
-          re = unit_.range(-kFullScale, kFullScale);
-          im = unit_.range(-kFullScale, kFullScale);
+          re = unused_re_[l];
+          im = unused_im_[l];
         }
       }
       top().eq_x_re[l] = uint32_t(re) & 0x3FFFF;
       top().eq_x_im[l] = uint32_t(im) & 0x3FFFF;
-      // fields the unit must not read
-      top().eq_bias[l] = uint32_t(unit_.range(0, 0x3FFFF));
-      top().eq_gain[l] = uint32_t(unit_.range(0, 0x3FFFF));
+      top().eq_bias[l] = unused_bias_[l];
+      top().eq_gain[l] = unused_gain_[l];
     }
   }
 
@@ -706,6 +715,7 @@ class IdftBench {
       if (!gate) ++gate_closed_cycles_;
 
       // present input, holding each item until it is taken
+      if (!presenting) draw_unused();
       if (!presenting && in_next < in_items_.size() &&
           loaded[in_items_[in_next].hdr.ctx] == in_items_[in_next].job &&
           (in_items_[in_next].wait_symbol < 0 ||
@@ -943,6 +953,10 @@ class IdftBench {
   std::vector<Entry> entries_;
   std::vector<InItem> in_items_;
   std::map<int, double> worst_error_;
+  std::array<uint32_t, kLayersMax> unused_bias_{};
+  std::array<uint32_t, kLayersMax> unused_gain_{};
+  std::array<int64_t, kLayersMax> unused_re_{};
+  std::array<int64_t, kLayersMax> unused_im_{};
   uint64_t gate_closed_cycles_ = 0;
 };
 
