@@ -381,6 +381,7 @@ class IdftBench {
       run_jobs(one, Pacing{0.0, 0.0, Gate::kOpen});
       if (current_.empty() || !current_[0].finished) break;
       const double latency = double(current_[0].last_out - current_[0].first_in);
+      const double tail = double(current_[0].last_out - current_[0].last_in);
 
       job.symbols = 10;
       std::vector<JobSpec> train = {job};
@@ -390,9 +391,12 @@ class IdftBench {
       if (current_.size() != 10 || !current_[9].finished) break;
       const double interval = double(current_[9].last_out - current_[3].last_out) / 6.0;
       const double fill = double(current_[9].last_in - current_[3].last_in) / 6.0;
-      unit_.note("RESULT size %4d layers %d: %.0f cycles first input to last output, %.1f "
-                 "cycles per symbol back to back (input side %.1f)",
-                 m, job.layers, latency, interval, fill);
+      const int passes = aly_model::idft_passes(m);
+      unit_.note("RESULT size %4d layers %d passes %d: %.0f cycles first input to last output, "
+                 "%.0f last input to last output, %.1f per symbol back to back (input side "
+                 "%.1f, %.0f at 4 points per cycle per pass)",
+                 m, job.layers, passes, latency, tail, interval, fill,
+                 double(passes * job.layers * m) / 4.0);
       rows.push_back({double(m), double(job.layers), latency, interval});
       const double stated = stated_interval(m, job.layers);
       if (stated > 0.0)
