@@ -579,9 +579,18 @@ the same interval. P · L · M / 4 is the count at 4 points per cycle per
 pass, the rate of the requirements for ``aly_idft``. The error column is the
 largest normalized error of z · 2^(E − 14) from the port against the exact
 transform, over every ``idft_`` test on its fixed seeds, measured by
-``dv/tb/run_unit_tests.sh idft_``. ``units/aly_idft.rst`` states no cycle
-count yet, so ``idft_cycles`` checks none and fails only on a functional
-mismatch.
+``dv/tb/run_unit_tests.sh idft_``.
+
+``idft_cycles`` computes the counts that ``units/aly_idft.rst`` states from
+the radix plan: the transform time T (the issue time C plus the overhead of
+one layer, or of several layers when no segment waits), T + M + 4 from the
+last input to the last output, and an interval of the larger of T and
+(2M + T + 3)/2, the bank cycle of fill, transform and drain shared by two
+banks. A size fails if any measured count is above its stated one. The unit
+document gives no multi-layer count when segments wait for their own layer,
+which the testbench takes to happen when the other layers' shortest
+segments are shorter than the largest radix plus 13 cycles. Only 12 × 4
+falls there. The other 52 sizes measured exactly the stated counts.
 
 .. list-table::
    :header-rows: 1

@@ -370,6 +370,8 @@ class IdftBench {
   // taken over the last six, once the banks are in their steady state.
   void test_cycles() {
     std::vector<std::array<double, 4>> rows;
+    int exact = 0;
+    int unstated = 0;
     for (int m : aly_model::idft_sizes()) {
       if (unit_.stopped()) break;
       JobSpec job;
@@ -398,19 +400,75 @@ class IdftBench {
                  m, job.layers, passes, latency, tail, interval, fill,
                  double(passes * job.layers * m) / 4.0);
       rows.push_back({double(m), double(job.layers), latency, interval});
-      const double stated = stated_interval(m, job.layers);
-      if (stated > 0.0)
-        unit_.check(interval <= stated + 1e-9, "size %d: interval %.1f above the stated %.1f", m,
-                    interval, stated);
+
+      // compare with the stated counts; slower fails, faster is reported
+      const Stated stated = stated_cycles(m, job.layers);
+      if (!stated.applies) {
+        unit_.note("size %d layers %d: segments wait for their layer, no count is stated", m,
+                   job.layers);
+        ++unstated;
+        continue;
+      }
+      unit_.check(interval <= stated.interval + 1e-9,
+                  "size %d: interval %.1f above the stated %.1f", m, interval, stated.interval);
+      unit_.check(tail <= stated.tail, "size %d: last input to last output %.0f above the stated %.0f",
+                  m, tail, stated.tail);
+      unit_.check(latency <= stated.tail + m - 1,
+                  "size %d: first input to last output %.0f above the stated %.0f", m, latency,
+                  stated.tail + m - 1);
+      if (interval == stated.interval && tail == stated.tail)
+        ++exact;
+      else
+        unit_.note("size %d: faster than stated (interval %.1f, tail %.0f)", m, stated.interval,
+                   stated.tail);
     }
     unit_.check(rows.size() == aly_model::idft_sizes().size(), "only %zu of 53 sizes timed",
                 rows.size());
-    if (stated_interval(12, 4) < 0.0)
-      unit_.note("units/aly_idft.rst states no cycle count, so the figures are not checked");
+    unit_.note("RESULT %d sizes exactly at the stated counts, %d without a stated count", exact,
+               unstated);
   }
 
-  // The cycle count of units/aly_idft.rst; negative while none is stated.
-  static double stated_interval(int, int) { return -1.0; }
+  // Cycle counts as units/aly_idft.rst states them: the issue time C, the
+  // transform T as C plus the pass overhead, the last sample M + 4 cycles
+  // after the last write, and a bank cycle of fill, transform and drain
+  // (M + 3) shared by two banks. The multi-layer overhead holds only when
+  // no segment waits for its own layer. The testbench takes that to need the
+  // other layers' shortest segments to cover the largest radix plus 13
+  // cycles, the pipeline wait of a one-layer pass.
+  struct Stated {
+    bool applies = true;
+    double transform = 0.0;
+    double tail = 0.0;
+    double interval = 0.0;
+  };
+
+  static Stated stated_cycles(int m, int layers) {
+    const aly_model::IdftPlan plan = aly_model::idft_plan(m);
+    double issue = 0.0;
+    double overhead = 0.0;
+    bool radix_two = false;
+    int shortest = m;
+    int widest = 0;
+    for (int r : plan.radices) {
+      const int segment = r * ((m + 4 * r - 1) / (4 * r));
+      issue += double(layers * segment);
+      overhead += double(r + 13);
+      radix_two = radix_two || r == 2;
+      shortest = std::min(shortest, segment);
+      widest = std::max(widest, r);
+    }
+    Stated stated;
+    if (layers == 1) {
+      stated.transform = issue + overhead + 3.0;
+    } else {
+      stated.transform = issue + double(plan.passes() * layers + plan.radices.back() + 15) +
+                         (radix_two ? 1.0 : 0.0);
+      stated.applies = (layers - 1) * shortest >= widest + 13;
+    }
+    stated.tail = stated.transform + m + 4;
+    stated.interval = std::max(stated.transform, (2.0 * m + stated.transform + 3.0) / 2.0);
+    return stated;
+  }
 
   // build the input items, expected entries and model results of every job
   void build_streams(const std::vector<JobSpec>& jobs) {
