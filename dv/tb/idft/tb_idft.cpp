@@ -24,6 +24,8 @@ constexpr int kStatusReadError = 2;
 constexpr int kStatusAborted = 4;
 constexpr int64_t kFullScale = (int64_t(1) << 17) - 1;
 constexpr int kIdleLimit = 200000;
+// output FIFO depth plus drain reads in flight, from units/aly_idft.rst
+constexpr int kDrainAhead = 6;
 const double kBound = std::ldexp(1.0, -9);
 
 int32_t sign_extend(uint32_t value, int width) {
@@ -79,6 +81,8 @@ struct JobSpec {
   int cut_items = 0;
   // hold the marker until the job's last whole symbol drains
   bool wait_drain = false;
+  // or until the whole symbol before that has at most this many items to go
+  int marker_tail = -1;
 };
 
 struct Header {
@@ -121,6 +125,8 @@ struct Symbol {
   int received = 0;
   bool started = false;
   bool dropped = false;
+  bool undecided = false;
+  int ahead_at_abort = 0;
   bool finished = false;
   int out_next = 0;
   uint64_t first_in = 0;
@@ -137,6 +143,7 @@ struct InItem {
   int subcarrier = 0;
   int entry = 0;
   int wait_symbol = -1;
+  int wait_tail = -1;
 };
 
 struct Entry {
@@ -321,7 +328,24 @@ class IdftBench {
       dropped += symbol.dropped;
       drained += symbol.finished && symbol.aborted_job;
     }
+
+    // Abort while the drain moves from one symbol to the next. Heavy
+    // backpressure lets the second symbol finish its transform first.
+    jobs.clear();
+    for (int i = 0; i < 16; ++i) {
+      JobSpec job = random_job(aly_model::idft_sizes()[unit_.range(0, 15)]);
+      job.symbols = 2;
+      job.first_symbol = int(unit_.range(0, kSymbolsMax - 2));
+      job.aborted = true;
+      job.cut_symbol = 1;
+      job.cut_items = 12 * job.prb;
+      job.marker_tail = int(unit_.range(0, 8));
+      jobs.push_back(job);
+    }
+    run_jobs(jobs, Pacing{0.0, 0.8, Gate::kOpen});
     unit_.note("%d symbols dropped, %d of aborted jobs drained", dropped, drained);
+    unit_.note("next symbol at an abort: %d drained (at most %d items ahead), %d dropped",
+               undecided_drained_, most_ahead_, undecided_dropped_);
     unit_.check(dropped > 0, "no symbol was dropped by an abort");
     unit_.check(drained > 0, "no symbol that was draining at an abort drained");
     report_errors();
@@ -529,12 +553,15 @@ class IdftBench {
       item.job = j;
       item.hdr = marker.hdr;
       item.entry = int(entries_.size()) - 1;
-      if (spec.wait_drain)
+      if (spec.wait_drain || spec.marker_tail >= 0) {
+        int skip = spec.marker_tail >= 0 ? 1 : 0;
         for (int e = item.entry - 1; e >= 0 && entries_[e].job == j; --e)
-          if (current_[entries_[e].symbol].sent == m) {
+          if (current_[entries_[e].symbol].sent == m && skip-- == 0) {
             item.wait_symbol = entries_[e].symbol;
+            item.wait_tail = spec.marker_tail;
             break;
           }
+      }
       in_items_.push_back(item);
     }
   }
@@ -780,8 +807,7 @@ class IdftBench {
       if (!presenting) draw_unused();
       if (!presenting && in_next < in_items_.size() &&
           loaded[in_items_[in_next].hdr.ctx] == in_items_[in_next].job &&
-          (in_items_[in_next].wait_symbol < 0 ||
-           current_[in_items_[in_next].wait_symbol].started) &&
+          marker_may_go(in_items_[in_next]) &&
           !unit_.chance(pacing.gap))
         presenting = true;
       drive_input(presenting ? &in_items_[in_next] : nullptr);
@@ -803,6 +829,24 @@ class IdftBench {
         const TimeItem seen = read_output();
         if (was_stalled) unit_.check(seen == stalled_item, "time item changed while stalled");
         head = skip_dropped(head);
+        if (head < entries_.size() && !entries_[head].marker) {
+          Symbol& symbol = current_[entries_[head].symbol];
+          if (symbol.undecided) {
+            symbol.undecided = false;
+            if (seen == expected_item(symbol, 0)) {
+              ++undecided_drained_;
+              most_ahead_ = std::max(most_ahead_, symbol.ahead_at_abort);
+              unit_.check(symbol.ahead_at_abort <= kDrainAhead,
+                          "a symbol drained past an abort that came with %d earlier items still "
+                          "to leave",
+                          symbol.ahead_at_abort);
+            } else {
+              symbol.dropped = true;
+              ++undecided_dropped_;
+              head = skip_dropped(head);
+            }
+          }
+        }
         if (head >= entries_.size()) {
           char text[512];
           describe(seen, text, sizeof text);
@@ -908,17 +952,59 @@ class IdftBench {
 
   // Symbols of an ABORTED marker's context that have not started to drain
   // are dropped, and any other marker drops only an incomplete symbol.
+  // A symbol counts as draining from the drain's first read, 3 or more
+  // cycles before its t = 0 item shows, so the next symbol may go either way
+  // when nothing that must leave before it is still waiting.
   void apply_marker(int marker_entry) {
     const Entry& marker = entries_[marker_entry];
-    for (int e = marker_entry - 1; e >= 0; --e) {
-      const Entry& entry = entries_[e];
-      if (entry.job != marker.job) break;
-      if (entry.marker) break;
-      Symbol& symbol = current_[entry.symbol];
+    int first = marker_entry;
+    while (first > 0 && entries_[first - 1].job == marker.job && !entries_[first - 1].marker)
+      --first;
+    for (int e = first; e < marker_entry; ++e) {
+      Symbol& symbol = current_[entries_[e].symbol];
       const bool incomplete = symbol.sent < symbol.m;
-      if (incomplete || (marker.hdr.status == kStatusAborted && !symbol.started))
+      if (incomplete) {
         symbol.dropped = true;
+      } else if (marker.hdr.status == kStatusAborted && !symbol.started) {
+        if (next_to_drain(e)) {
+          symbol.undecided = true;
+          symbol.ahead_at_abort = items_ahead(e);
+        } else
+          symbol.dropped = true;
+      }
     }
+  }
+
+  bool marker_may_go(const InItem& item) const {
+    if (item.wait_symbol < 0) return true;
+    const Symbol& symbol = current_[item.wait_symbol];
+    if (item.wait_tail < 0) return symbol.started;
+    return symbol.finished || symbol.out_next >= symbol.m - item.wait_tail;
+  }
+
+  // items of draining symbols before this entry still to be taken
+  int items_ahead(int index) const {
+    int items = 0;
+    for (int e = 0; e < index; ++e) {
+      const Entry& entry = entries_[e];
+      if (entry.marker || entry.done) continue;
+      const Symbol& symbol = current_[entry.symbol];
+      if (symbol.started && !symbol.finished) items += symbol.m - symbol.out_next;
+    }
+    return items;
+  }
+
+  // every entry before this one has left, is dropped or is draining
+  bool next_to_drain(int index) const {
+    for (int e = 0; e < index; ++e) {
+      const Entry& entry = entries_[e];
+      if (entry.done) continue;
+      if (entry.marker) return false;
+      const Symbol& symbol = current_[entry.symbol];
+      if (symbol.dropped || symbol.finished || symbol.started) continue;
+      return false;
+    }
+    return true;
   }
 
   size_t skip_dropped(size_t head) {
@@ -1020,6 +1106,9 @@ class IdftBench {
   std::array<int64_t, kLayersMax> unused_re_{};
   std::array<int64_t, kLayersMax> unused_im_{};
   uint64_t gate_closed_cycles_ = 0;
+  int undecided_drained_ = 0;
+  int undecided_dropped_ = 0;
+  int most_ahead_ = 0;
 };
 
 }  // namespace
