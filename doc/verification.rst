@@ -627,7 +627,7 @@ falls there. The other 52 sizes measured exactly the stated counts.
      - 139
      - 111
      - 72
-     - 2^−10.84
+     - 2^−10.83
    * - 36
      - 4
      - 3
@@ -691,7 +691,7 @@ falls there. The other 52 sizes measured exactly the stated counts.
      - 758
      - 610
      - 576
-     - 2^−10.65
+     - 2^−10.62
    * - 180
      - 4
      - 4
@@ -707,7 +707,7 @@ falls there. The other 52 sizes measured exactly the stated counts.
      - 998
      - 802
      - 768
-     - 2^−10.74
+     - 2^−10.58
    * - 216
      - 4
      - 5
