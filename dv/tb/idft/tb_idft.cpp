@@ -197,7 +197,7 @@ class IdftBench {
  private:
   Vtb_idft_top& top() { return unit_.top(); }
 
-  std::vector<Data> random_kinds() { return {Data::kUniform, Data::kGauss, Data::kQam}; }
+  std::vector<Data> random_data() { return {Data::kUniform, Data::kGauss, Data::kQam}; }
 
   JobSpec random_job(int m) {
     JobSpec job;
@@ -205,7 +205,7 @@ class IdftBench {
     job.layers = int(unit_.range(1, layers_limit(m)));
     job.symbols = int(unit_.range(1, 2));
     job.first_symbol = int(unit_.range(0, kSymbolsMax - job.symbols));
-    job.kinds = random_kinds();
+    job.kinds = random_data();
     return job;
   }
 
@@ -393,7 +393,7 @@ class IdftBench {
   // largest layer count, with no gaps and no backpressure. The interval is
   // taken over the last six, once the banks are in their steady state.
   void test_cycles() {
-    std::vector<std::array<double, 4>> rows;
+    size_t timed = 0;
     int exact = 0;
     int unstated = 0;
     for (int m : aly_model::idft_sizes()) {
@@ -401,7 +401,7 @@ class IdftBench {
       JobSpec job;
       job.prb = m / 12;
       job.layers = layers_limit(m);
-      job.kinds = random_kinds();
+      job.kinds = random_data();
       job.symbols = 1;
       std::vector<JobSpec> one = {job};
       run_jobs(one, Pacing{0.0, 0.0, Gate::kOpen});
@@ -423,7 +423,7 @@ class IdftBench {
                  "%.1f, %.0f at 4 points per cycle per pass)",
                  m, job.layers, passes, latency, tail, interval, fill,
                  double(passes * job.layers * m) / 4.0);
-      rows.push_back({double(m), double(job.layers), latency, interval});
+      ++timed;
 
       // compare with the stated counts; slower fails, faster is reported
       const Stated stated = stated_cycles(m, job.layers);
@@ -446,8 +446,7 @@ class IdftBench {
         unit_.note("size %d: faster than stated (interval %.1f, tail %.0f)", m, stated.interval,
                    stated.tail);
     }
-    unit_.check(rows.size() == aly_model::idft_sizes().size(), "only %zu of 53 sizes timed",
-                rows.size());
+    unit_.check(timed == aly_model::idft_sizes().size(), "only %zu of 53 sizes timed", timed);
     unit_.note("RESULT %d sizes exactly at the stated counts, %d without a stated count", exact,
                unstated);
   }
