@@ -522,7 +522,7 @@ low, when ``busy`` is low while an accepted marker or an accepted symbol
 that is neither dropped nor finished has not left, when ``busy`` is still
 high 40 cycles after the last item, or when ``idft_white_valid`` is high
 during a reset, on the cycle after it, or in the 64 cycles that follow a
-reset in mid-traffic. The no-transfer limit of this testbench is 200,000
+reset in mid-traffic, after which ``busy`` must be low. The no-transfer limit of this testbench is 200,000
 cycles, because a large symbol can spend many cycles in the transform with
 no port moving, and the cycle budget is 40 million.
 

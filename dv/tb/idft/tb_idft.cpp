@@ -779,6 +779,7 @@ class IdftBench {
           unit_.eval();
           unit_.check(!top().time_valid, "an item from before the reset came out");
         }
+        unit_.check(!top().busy, "busy high 64 cycles after a reset with no input");
         return;
       }
 
