@@ -465,9 +465,9 @@ unit testbenches:
    build/unit/idft/Vtb_idft +test=idft_abort +seed=3 \
      +verilator+rand+reset+2 +verilator+seed+3
 
-Each test runs one or more batches of jobs. A job has one context, one
-size M = 12 · NUM_PRB, 1 to 4 layers with layers · M at most 4,800, and 1 to
-3 symbols with consecutive symbol numbers, followed by its marker. Layer data
+Each test runs one or more batches of jobs. A job has one context, one size
+M = 12 · NUM_PRB, 1 to 4 layers with layers · M at most 4,800, and its
+symbols with consecutive symbol numbers, followed by its marker. Layer data
 are drawn per layer and symbol from these kinds.
 
 .. list-table::
@@ -504,27 +504,28 @@ held while an item waits, because they must not reach the output.
 
 The testbench keeps the expected output order, which is every symbol and
 marker in input order. A symbol whose t = 0 item has been presented with
-``idft_white_valid`` high, taken or not, has started to drain and must
-drain to its end. The unit counts a symbol as draining from the drain's
-first read, 3 or more cycles before its t = 0 item shows, so on the cycle
-an ABORTED marker is accepted the testbench leaves one symbol of the
-context undecided: the first whole symbol that has not shown its t = 0
-item, provided that every entry before it has left or is draining. That
-symbol must then either drain in full or never show, and it may drain only
-if at most 6 items of earlier symbols were still to leave when the marker
-was accepted (the 4-item output FIFO and 2 drain reads in flight). Every other symbol of
-the context that has not started is removed from the expected order. A
-marker of any other status removes only an incomplete symbol. An item that
-is not the next one of the expected order fails the run.
+``idft_white_valid`` high, taken or not, has started to drain and must drain
+to its end. The unit counts a symbol as draining from the drain's first
+read, 3 or more cycles before its t = 0 item shows, so on the cycle an
+ABORTED marker is accepted the testbench leaves one symbol of the context
+undecided: the first whole symbol that has not shown its t = 0 item,
+provided that every entry before it has left or is draining. That symbol
+must then either drain in full or never show, and it may drain only if at
+most 6 items of earlier symbols were still to leave when the marker was
+accepted (the 4-item output FIFO and 2 drain reads in flight). Every other
+symbol of the context that has not started is removed from the expected
+order. A marker of any other status removes only an incomplete symbol. An
+item that is not the next one of the expected order fails the run.
 
 A run also fails when ``mmse_idft_ready`` is high while ``gate_open`` is
 low, when ``busy`` is low while an accepted marker or an accepted symbol
 that is neither dropped nor finished has not left, when ``busy`` is still
 high 40 cycles after the last item, or when ``idft_white_valid`` is high
 during a reset, on the cycle after it, or in the 64 cycles that follow a
-reset in mid-traffic, after which ``busy`` must be low. The no-transfer limit of this testbench is 200,000
-cycles, because a large symbol can spend many cycles in the transform with
-no port moving, and the cycle budget is 40 million.
+reset in mid-traffic, after which ``busy`` must be low. The no-transfer
+limit of this testbench is 200,000 cycles, because a large symbol can spend
+many cycles in the transform with no port moving, and the cycle budget is 40
+million.
 
 .. list-table::
    :header-rows: 1
