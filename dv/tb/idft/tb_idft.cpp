@@ -19,10 +19,13 @@ constexpr int kLayersMax = 4;
 constexpr int kContexts = 8;
 constexpr int kSymbolsMax = 14;
 constexpr int kStatusOk = 0;
+constexpr int kStatusInvalid = 1;
 constexpr int kStatusReadError = 2;
 constexpr int kStatusAborted = 4;
 constexpr int64_t kFullScale = (int64_t(1) << 17) - 1;
 constexpr int kIdleLimit = 200000;
+// output FIFO depth plus drain reads in flight, from units/aly_idft.rst
+constexpr int kDrainAhead = 6;
 const double kBound = std::ldexp(1.0, -9);
 
 int32_t sign_extend(uint32_t value, int width) {
@@ -78,6 +81,8 @@ struct JobSpec {
   int cut_items = 0;
   // hold the marker until the job's last whole symbol drains
   bool wait_drain = false;
+  // or until the whole symbol before that has at most this many items to go
+  int marker_tail = -1;
 };
 
 struct Header {
@@ -120,6 +125,8 @@ struct Symbol {
   int received = 0;
   bool started = false;
   bool dropped = false;
+  bool undecided = false;
+  int ahead_at_abort = 0;
   bool finished = false;
   int out_next = 0;
   uint64_t first_in = 0;
@@ -136,6 +143,7 @@ struct InItem {
   int subcarrier = 0;
   int entry = 0;
   int wait_symbol = -1;
+  int wait_tail = -1;
 };
 
 struct Entry {
@@ -165,6 +173,8 @@ struct RunOptions {
   // reset this many cycles after the given symbol's last item is accepted
   int reset_symbol = -1;  // index among the run's symbols
   int reset_delay = 0;
+  // count the delay from the symbol's first output instead
+  bool reset_draining = false;
 };
 
 class IdftBench {
@@ -187,7 +197,7 @@ class IdftBench {
  private:
   Vtb_idft_top& top() { return unit_.top(); }
 
-  std::vector<Data> random_kinds() { return {Data::kUniform, Data::kGauss, Data::kQam}; }
+  std::vector<Data> random_data() { return {Data::kUniform, Data::kGauss, Data::kQam}; }
 
   JobSpec random_job(int m) {
     JobSpec job;
@@ -195,7 +205,7 @@ class IdftBench {
     job.layers = int(unit_.range(1, layers_limit(m)));
     job.symbols = int(unit_.range(1, 2));
     job.first_symbol = int(unit_.range(0, kSymbolsMax - job.symbols));
-    job.kinds = random_kinds();
+    job.kinds = random_data();
     return job;
   }
 
@@ -301,8 +311,12 @@ class IdftBench {
           job.wait_drain = true;
           if (job.cut_symbol == 0) job.cut_items = m;
         }
-      } else if (i % 4 == 2) {
+      } else if (i % 8 == 2) {
         job.status = kStatusReadError;
+      } else if (i % 8 == 6) {
+        job.status = kStatusInvalid;
+        job.field = int(unit_.range(1, 10));
+        job.symbols = 0;
       }
       jobs.push_back(job);
     }
@@ -314,7 +328,24 @@ class IdftBench {
       dropped += symbol.dropped;
       drained += symbol.finished && symbol.aborted_job;
     }
+
+    // Abort while the drain moves from one symbol to the next. Heavy
+    // backpressure lets the second symbol finish its transform first.
+    jobs.clear();
+    for (int i = 0; i < 16; ++i) {
+      JobSpec job = random_job(aly_model::idft_sizes()[unit_.range(0, 15)]);
+      job.symbols = 2;
+      job.first_symbol = int(unit_.range(0, kSymbolsMax - 2));
+      job.aborted = true;
+      job.cut_symbol = 1;
+      job.cut_items = 12 * job.prb;
+      job.marker_tail = int(unit_.range(0, 8));
+      jobs.push_back(job);
+    }
+    run_jobs(jobs, Pacing{0.0, 0.8, Gate::kOpen});
     unit_.note("%d symbols dropped, %d of aborted jobs drained", dropped, drained);
+    unit_.note("next symbol at an abort: %d drained (at most %d items ahead), %d dropped",
+               undecided_drained_, most_ahead_, undecided_dropped_);
     unit_.check(dropped > 0, "no symbol was dropped by an abort");
     unit_.check(drained > 0, "no symbol that was draining at an abort drained");
     report_errors();
@@ -346,7 +377,8 @@ class IdftBench {
       RunOptions options;
       options.reset_first = round == 0;
       options.reset_symbol = int(unit_.range(1, 4));
-      options.reset_delay = int(unit_.range(1, 40));
+      options.reset_draining = round == 1;
+      options.reset_delay = int(unit_.range(1, round == 1 ? 12 : 40));
       run_jobs(jobs, Pacing{0.1, 0.2, Gate::kOpen}, options);
     }
     std::vector<JobSpec> jobs;
@@ -357,47 +389,109 @@ class IdftBench {
     unit_.check(symbols_finished() > 0, "no symbol finished after the resets");
   }
 
-  // Time one symbol alone and six back to back at every size, at the
-  // largest layer count, with no gaps and no backpressure.
+  // Time one symbol alone and ten back to back at every size, at the
+  // largest layer count, with no gaps and no backpressure. The interval is
+  // taken over the last six, once the banks are in their steady state.
   void test_cycles() {
-    std::vector<std::array<double, 4>> rows;
+    size_t timed = 0;
+    int exact = 0;
+    int unstated = 0;
     for (int m : aly_model::idft_sizes()) {
       if (unit_.stopped()) break;
       JobSpec job;
       job.prb = m / 12;
       job.layers = layers_limit(m);
-      job.kinds = random_kinds();
+      job.kinds = random_data();
       job.symbols = 1;
       std::vector<JobSpec> one = {job};
       run_jobs(one, Pacing{0.0, 0.0, Gate::kOpen});
       if (current_.empty() || !current_[0].finished) break;
       const double latency = double(current_[0].last_out - current_[0].first_in);
+      const double tail = double(current_[0].last_out - current_[0].last_in);
 
-      job.symbols = 6;
+      job.symbols = 10;
       std::vector<JobSpec> train = {job};
       RunOptions options;
       options.reset_first = false;
       run_jobs(train, Pacing{0.0, 0.0, Gate::kOpen}, options);
-      if (current_.size() != 6 || !current_[5].finished) break;
-      const double interval = double(current_[5].last_out - current_[1].last_out) / 4.0;
-      const double fill = double(current_[5].last_in - current_[1].last_in) / 4.0;
-      unit_.note("RESULT size %4d layers %d: %.0f cycles first input to last output, %.1f "
-                 "cycles per symbol back to back (input side %.1f)",
-                 m, job.layers, latency, interval, fill);
-      rows.push_back({double(m), double(job.layers), latency, interval});
-      const double stated = stated_interval(m, job.layers);
-      if (stated > 0.0)
-        unit_.check(interval <= stated + 1e-9, "size %d: interval %.1f above the stated %.1f", m,
-                    interval, stated);
+      if (current_.size() != 10 || !current_[9].finished) break;
+      const double interval = double(current_[9].last_out - current_[3].last_out) / 6.0;
+      const double fill = double(current_[9].last_in - current_[3].last_in) / 6.0;
+      const int passes = aly_model::idft_passes(m);
+      unit_.note("RESULT size %4d layers %d passes %d: %.0f cycles first input to last output, "
+                 "%.0f last input to last output, %.1f per symbol back to back (input side "
+                 "%.1f, %.0f at 4 points per cycle per pass)",
+                 m, job.layers, passes, latency, tail, interval, fill,
+                 double(passes * job.layers * m) / 4.0);
+      ++timed;
+
+      // compare with the stated counts; slower fails, faster is reported
+      const Stated stated = stated_cycles(m, job.layers);
+      if (!stated.applies) {
+        unit_.note("size %d layers %d: segments wait for their layer, no count is stated", m,
+                   job.layers);
+        ++unstated;
+        continue;
+      }
+      unit_.check(interval <= stated.interval + 1e-9,
+                  "size %d: interval %.1f above the stated %.1f", m, interval, stated.interval);
+      unit_.check(tail <= stated.tail, "size %d: last input to last output %.0f above the stated %.0f",
+                  m, tail, stated.tail);
+      unit_.check(latency <= stated.tail + m - 1,
+                  "size %d: first input to last output %.0f above the stated %.0f", m, latency,
+                  stated.tail + m - 1);
+      if (interval == stated.interval && tail == stated.tail)
+        ++exact;
+      else
+        unit_.note("size %d: faster than stated (interval %.1f, tail %.0f)", m, stated.interval,
+                   stated.tail);
     }
-    unit_.check(rows.size() == aly_model::idft_sizes().size(), "only %zu of 53 sizes timed",
-                rows.size());
-    if (stated_interval(12, 4) < 0.0)
-      unit_.note("units/aly_idft.rst states no cycle count, so the figures are not checked");
+    unit_.check(timed == aly_model::idft_sizes().size(), "only %zu of 53 sizes timed", timed);
+    unit_.note("RESULT %d sizes exactly at the stated counts, %d without a stated count", exact,
+               unstated);
   }
 
-  // The cycle count of units/aly_idft.rst; negative while none is stated.
-  static double stated_interval(int, int) { return -1.0; }
+  // Cycle counts as units/aly_idft.rst states them: the issue time C, the
+  // transform T as C plus the pass overhead, the last sample M + 4 cycles
+  // after the last write, and a bank cycle of fill, transform and drain
+  // (M + 3) shared by two banks. The multi-layer overhead holds only when
+  // no segment waits for its own layer. The testbench takes that to need the
+  // other layers' shortest segments to cover the largest radix plus 13
+  // cycles, the pipeline wait of a one-layer pass.
+  struct Stated {
+    bool applies = true;
+    double transform = 0.0;
+    double tail = 0.0;
+    double interval = 0.0;
+  };
+
+  static Stated stated_cycles(int m, int layers) {
+    const aly_model::IdftPlan plan = aly_model::idft_plan(m);
+    double issue = 0.0;
+    double overhead = 0.0;
+    bool radix_two = false;
+    int shortest = m;
+    int widest = 0;
+    for (int r : plan.radices) {
+      const int segment = r * ((m + 4 * r - 1) / (4 * r));
+      issue += double(layers * segment);
+      overhead += double(r + 13);
+      radix_two = radix_two || r == 2;
+      shortest = std::min(shortest, segment);
+      widest = std::max(widest, r);
+    }
+    Stated stated;
+    if (layers == 1) {
+      stated.transform = issue + overhead + 3.0;
+    } else {
+      stated.transform = issue + double(plan.passes() * layers + plan.radices.back() + 15) +
+                         (radix_two ? 1.0 : 0.0);
+      stated.applies = (layers - 1) * shortest >= widest + 13;
+    }
+    stated.tail = stated.transform + m + 4;
+    stated.interval = std::max(stated.transform, (2.0 * m + stated.transform + 3.0) / 2.0);
+    return stated;
+  }
 
   // build the input items, expected entries and model results of every job
   void build_streams(const std::vector<JobSpec>& jobs) {
@@ -452,18 +546,21 @@ class IdftBench {
       marker.hdr.status = spec.aborted ? kStatusAborted : spec.status;
       marker.hdr.field = spec.field;
       marker.hdr.ctx = ctx;
-      marker.hdr.symbol = spec.first_symbol + spec.symbols - 1;
+      marker.hdr.symbol = std::max(0, spec.first_symbol + spec.symbols - 1);
       entries_.push_back(marker);
       InItem item;
       item.job = j;
       item.hdr = marker.hdr;
       item.entry = int(entries_.size()) - 1;
-      if (spec.wait_drain)
+      if (spec.wait_drain || spec.marker_tail >= 0) {
+        int skip = spec.marker_tail >= 0 ? 1 : 0;
         for (int e = item.entry - 1; e >= 0 && entries_[e].job == j; --e)
-          if (current_[entries_[e].symbol].sent == m) {
+          if (current_[entries_[e].symbol].sent == m && skip-- == 0) {
             item.wait_symbol = entries_[e].symbol;
+            item.wait_tail = spec.marker_tail;
             break;
           }
+      }
       in_items_.push_back(item);
     }
   }
@@ -562,6 +659,17 @@ class IdftBench {
                   item.exponent[3]);
   }
 
+  // Draw the fields the unit must not use. They change with every new item
+  // and on idle cycles, and hold while an item waits.
+  void draw_unused() {
+    for (int l = 0; l < kLayersMax; ++l) {
+      unused_bias_[l] = uint32_t(unit_.range(0, 0x3FFFF));
+      unused_gain_[l] = uint32_t(unit_.range(0, 0x3FFFF));
+      unused_re_[l] = unit_.range(-kFullScale, kFullScale);
+      unused_im_[l] = unit_.range(-kFullScale, kFullScale);
+    }
+  }
+
   void drive_input(const InItem* item) {
     top().eq_valid = item != nullptr;
     const InItem blank;
@@ -583,16 +691,14 @@ class IdftBench {
           re = symbol.x_re[l][source.subcarrier];
           im = symbol.x_im[l][source.subcarrier];
         } else {
-          // lanes beyond the job's layers must not reach the output
-          re = unit_.range(-kFullScale, kFullScale);
-          im = unit_.range(-kFullScale, kFullScale);
+          re = unused_re_[l];
+          im = unused_im_[l];
         }
       }
       top().eq_x_re[l] = uint32_t(re) & 0x3FFFF;
       top().eq_x_im[l] = uint32_t(im) & 0x3FFFF;
-      // fields the unit must not read
-      top().eq_bias[l] = uint32_t(unit_.range(0, 0x3FFFF));
-      top().eq_gain[l] = uint32_t(unit_.range(0, 0x3FFFF));
+      top().eq_bias[l] = unused_bias_[l];
+      top().eq_gain[l] = unused_gain_[l];
     }
   }
 
@@ -673,6 +779,7 @@ class IdftBench {
           unit_.eval();
           unit_.check(!top().time_valid, "an item from before the reset came out");
         }
+        unit_.check(!top().busy, "busy high 64 cycles after a reset with no input");
         return;
       }
 
@@ -697,10 +804,10 @@ class IdftBench {
       if (!gate) ++gate_closed_cycles_;
 
       // present input, holding each item until it is taken
+      if (!presenting) draw_unused();
       if (!presenting && in_next < in_items_.size() &&
           loaded[in_items_[in_next].hdr.ctx] == in_items_[in_next].job &&
-          (in_items_[in_next].wait_symbol < 0 ||
-           current_[in_items_[in_next].wait_symbol].started) &&
+          marker_may_go(in_items_[in_next]) &&
           !unit_.chance(pacing.gap))
         presenting = true;
       drive_input(presenting ? &in_items_[in_next] : nullptr);
@@ -712,12 +819,34 @@ class IdftBench {
       if (accepted_markers > output_markers || holds_symbol(head))
         unit_.check(top().busy, "busy low while the unit holds items");
 
+      if (options.reset_draining && reset_at < 0 && options.reset_symbol >= 0 &&
+          current_[size_t(options.reset_symbol)].started)
+        reset_at = int64_t(unit_.cycle()) + options.reset_delay;
+
       // output: compare with the head of the expected order
       bool moved = false;
       if (top().time_valid) {
         const TimeItem seen = read_output();
         if (was_stalled) unit_.check(seen == stalled_item, "time item changed while stalled");
         head = skip_dropped(head);
+        if (head < entries_.size() && !entries_[head].marker) {
+          Symbol& symbol = current_[entries_[head].symbol];
+          if (symbol.undecided) {
+            symbol.undecided = false;
+            if (seen == expected_item(symbol, 0)) {
+              ++undecided_drained_;
+              most_ahead_ = std::max(most_ahead_, symbol.ahead_at_abort);
+              unit_.check(symbol.ahead_at_abort <= kDrainAhead,
+                          "a symbol drained past an abort that came with %d earlier items still "
+                          "to leave",
+                          symbol.ahead_at_abort);
+            } else {
+              symbol.dropped = true;
+              ++undecided_dropped_;
+              head = skip_dropped(head);
+            }
+          }
+        }
         if (head >= entries_.size()) {
           char text[512];
           describe(seen, text, sizeof text);
@@ -790,7 +919,7 @@ class IdftBench {
           symbol.last_in = unit_.cycle();
           if (item.hdr.last) {
             if (pacing.gate == Gate::kBetween) gate_hold = int(unit_.range(1, 30));
-            if (item.symbol == options.reset_symbol)
+            if (item.symbol == options.reset_symbol && !options.reset_draining)
               reset_at = int64_t(unit_.cycle()) + options.reset_delay;
           }
         }
@@ -823,17 +952,59 @@ class IdftBench {
 
   // Symbols of an ABORTED marker's context that have not started to drain
   // are dropped, and any other marker drops only an incomplete symbol.
+  // A symbol counts as draining from the drain's first read, 3 or more
+  // cycles before its t = 0 item shows, so the next symbol may go either way
+  // when nothing that must leave before it is still waiting.
   void apply_marker(int marker_entry) {
     const Entry& marker = entries_[marker_entry];
-    for (int e = marker_entry - 1; e >= 0; --e) {
-      const Entry& entry = entries_[e];
-      if (entry.job != marker.job) break;
-      if (entry.marker) break;
-      Symbol& symbol = current_[entry.symbol];
+    int first = marker_entry;
+    while (first > 0 && entries_[first - 1].job == marker.job && !entries_[first - 1].marker)
+      --first;
+    for (int e = first; e < marker_entry; ++e) {
+      Symbol& symbol = current_[entries_[e].symbol];
       const bool incomplete = symbol.sent < symbol.m;
-      if (incomplete || (marker.hdr.status == kStatusAborted && !symbol.started))
+      if (incomplete) {
         symbol.dropped = true;
+      } else if (marker.hdr.status == kStatusAborted && !symbol.started) {
+        if (next_to_drain(e)) {
+          symbol.undecided = true;
+          symbol.ahead_at_abort = items_ahead(e);
+        } else
+          symbol.dropped = true;
+      }
     }
+  }
+
+  bool marker_may_go(const InItem& item) const {
+    if (item.wait_symbol < 0) return true;
+    const Symbol& symbol = current_[item.wait_symbol];
+    if (item.wait_tail < 0) return symbol.started;
+    return symbol.finished || symbol.out_next >= symbol.m - item.wait_tail;
+  }
+
+  // items of draining symbols before this entry still to be taken
+  int items_ahead(int index) const {
+    int items = 0;
+    for (int e = 0; e < index; ++e) {
+      const Entry& entry = entries_[e];
+      if (entry.marker || entry.done) continue;
+      const Symbol& symbol = current_[entry.symbol];
+      if (symbol.started && !symbol.finished) items += symbol.m - symbol.out_next;
+    }
+    return items;
+  }
+
+  // every entry before this one has left, is dropped or is draining
+  bool next_to_drain(int index) const {
+    for (int e = 0; e < index; ++e) {
+      const Entry& entry = entries_[e];
+      if (entry.done) continue;
+      if (entry.marker) return false;
+      const Symbol& symbol = current_[entry.symbol];
+      if (symbol.dropped || symbol.finished || symbol.started) continue;
+      return false;
+    }
+    return true;
   }
 
   size_t skip_dropped(size_t head) {
@@ -930,7 +1101,14 @@ class IdftBench {
   std::vector<Entry> entries_;
   std::vector<InItem> in_items_;
   std::map<int, double> worst_error_;
+  std::array<uint32_t, kLayersMax> unused_bias_{};
+  std::array<uint32_t, kLayersMax> unused_gain_{};
+  std::array<int64_t, kLayersMax> unused_re_{};
+  std::array<int64_t, kLayersMax> unused_im_{};
   uint64_t gate_closed_cycles_ = 0;
+  int undecided_drained_ = 0;
+  int undecided_dropped_ = 0;
+  int most_ahead_ = 0;
 };
 
 }  // namespace
