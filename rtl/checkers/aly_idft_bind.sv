@@ -115,6 +115,7 @@ bind aly_idft aly_idft_checker #(
       fill_bank_q,
       xform_bank_q,
       drain_bank_q,
-      u_drain.active_q
+      u_drain.active_q,
+      first_pending_q
     }))
 );

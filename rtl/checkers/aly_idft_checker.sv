@@ -6,9 +6,9 @@ module aly_idft_checker
 #(
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
     // state, pass, layer, point, ready, spacing and radix of the engine,
-    // bank states, drops and pointers, and the drain's active flag
+    // bank states, drops and pointers, and the drain's active and first flags
     localparam int unsigned CONTROL_BITS = 3 + PASS_W + LAYER_W + POINT_W + NUM_LAYERS + 4 + 3
-        + BANKS * 3 + BANKS + 3 + 1
+        + BANKS * 3 + BANKS + 3 + 2
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,

@@ -100,6 +100,7 @@ module aly_idft
 
   // drain and output
   logic drain_bank_q;
+  logic first_pending_q;
   logic drain_start;
   logic drain_active;
   logic drain_done;
@@ -148,7 +149,8 @@ module aly_idft
 
   always_comb begin
     if (in_marker) begin
-      mmse_idft_ready = port_open && order_ready;
+      mmse_idft_ready = port_open && order_ready
+          && !(first_pending_q && (mmse_idft_item.hdr.status == STATUS_ABORTED));
     end else begin
       mmse_idft_ready = port_open && fill_open && (!in_last || order_ready);
     end
@@ -418,6 +420,19 @@ module aly_idft
       && (bank_state_q[order_head.bank] == BANK_DONE) && bank_drop_q[order_head.bank];
   assign marker_out = order_valid && order_head.marker && !drain_active && out_ready;
   assign order_pop = drain_start || free_dropped || marker_out;
+
+  // An ABORTED marker waits while a symbol has started to drain but its
+  // first sample has not been presented yet, so that a symbol counts as
+  // draining exactly from the cycle its t = 0 item is presented.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending_q <= 1'b0;
+    end else if (drain_start) begin
+      first_pending_q <= 1'b1;
+    end else if (idft_white_valid && !idft_white_item.hdr.marker && idft_white_item.hdr.symbol_first) begin
+      first_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
