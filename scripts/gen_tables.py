@@ -118,7 +118,7 @@ def idft_package():
              "    logic [PASSES_MAX-1:0][11:0] jump;", "    logic [31:0] step;", "  } idft_plan_t;", "",
              "  // round(2^15 * sin(2 pi i / 4096)), i = 0 to 1024"]
     lines += format_table("QUARTER_WAVE_TABLE", 16, wave)
-    lines += ["", "  // radix plan, spans and drain jumps by PRB count; pass 0 is entry 0",
+    lines += ["", "  // radix plan, spans and drain jumps by PRB count, pass 0 in entry 0",
               "  function automatic idft_plan_t idft_plan(logic [8:0] prb);", "    idft_plan_t plan;",
               "    plan = '0;", "    case (prb)"]
     longest = 0

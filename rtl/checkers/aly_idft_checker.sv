@@ -83,7 +83,7 @@ module aly_idft_checker
   // ---------------------------------------------------------------------------
   // Handshakes
 
-  // Only the header and index of a held item must hold; the unit ignores
+  // Only the header and index of a held item must hold. The unit ignores
   // the bias, gain and unused layer lanes.
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,7 +33,7 @@ module aly_idft
     BANK_DRAIN
   } bank_state_e;
 
-  // output order: a filled bank or a marker
+  // a filled bank or a marker, in output order
   typedef struct packed {
     logic marker;
     logic bank;

@@ -51,8 +51,8 @@ module aly_idft_drain
   assign issue = active_q && ((3'(out_count) + inflight) < 3'(OUT_DEPTH));
   assign issue_last = sample_q == subcarrier_t'(plan.size - 12'd1);
 
-  // Step the output digits. The lowest digit that is not at its maximum
-  // increments; every digit below it wraps to zero.
+  // Step the output digits. The lowest digit below its maximum increments,
+  // and every digit below it wraps to zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -138,7 +138,7 @@ module aly_idft_drain
     end
   end
 
-  // output item; lanes beyond the job's layers carry zero
+  // output item, zero beyond the job's layers
   always_comb begin
     out_item = '0;
     out_item.hdr = hdr;

@@ -34,7 +34,7 @@ module aly_idft_engine
     ST_FINISH
   } state_e;
 
-  // lane cursor: butterfly base position of one lane
+  // butterfly base position of one lane
   typedef struct packed {
     logic valid;
     hi_t  hi;
@@ -178,9 +178,9 @@ module aly_idft_engine
     end
   end
 
-  // Step every lane by four butterflies. A carry out of the lo part adds to
-  // the free hi bits; the fixed bits are forced to one so the carry ripples
-  // across them.
+  // Step every lane by four butterflies. A carry out of the lo part goes to
+  // the free hi bits, with the fixed bits forced to one so that the carry
+  // ripples across them.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [1:0] carry;
@@ -281,7 +281,7 @@ module aly_idft_engine
         end
       endcase
 
-      // every layer is ready at the start; a segment waits for its layer's previous pass
+      // every layer starts ready, and a segment waits for its layer's previous pass
       if (state_q == ST_SETUP) begin
         ready_q <= '1;
       end else begin
@@ -343,7 +343,7 @@ module aly_idft_engine
         order_q <= ORDER_LO_FOUR;
         fixed_mask_q <= hi_t'(3) | ~((hi_t'(1) << plan.hi_bits) - hi_t'(1));
       end
-      // odd pass: jump to the next block and the base of the last butterfly
+      // next block and last butterfly base of an odd pass
       if (next_radix == 3'd3) begin
         odd_jump_q <= lo_t'(next_span << 1) + lo_t'(1);
         odd_last_q <= plan.lo_size - lo_t'(next_span << 1) - lo_t'(1);

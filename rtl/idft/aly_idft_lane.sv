@@ -49,7 +49,7 @@ module aly_idft_lane
     acc_t im;
   } acc_cplx_t;
 
-  // root constants of radix 3 and 5; radix 2 and 4 need no products
+  // root constants of radix 3 and 5
   localparam int unsigned CONSTANTS = 4;
   localparam logic [14:0] ROOT_THREE[CONSTANTS] = '{15'd16384, 15'd28378, 15'd0, 15'd0};
   localparam logic [14:0] ROOT_FIVE[CONSTANTS] = '{15'd10126, 15'd31164, 15'd26510, 15'd19261};
@@ -85,7 +85,7 @@ module aly_idft_lane
     end
   end
 
-  // Products with the root constants; radix 2 and 4 use the scaled point only
+  // products with the root constants, for radix 3 and 5 only
   logic constant_load;
   assign constant_load = product_load && product_radix[0];
 

@@ -1047,7 +1047,7 @@ package aly_idft_tables_pkg;
       16'd32768
   };
 
-  // radix plan, spans and drain jumps by PRB count; pass 0 is entry 0
+  // radix plan, spans and drain jumps by PRB count, pass 0 in entry 0
   function automatic idft_plan_t idft_plan(logic [8:0] prb);
     idft_plan_t plan;
     plan = '0;
