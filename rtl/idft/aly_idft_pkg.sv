@@ -110,21 +110,26 @@ package aly_idft_pkg;
     return (growth > headroom) ? shift_t'(growth - headroom) : '0;
   endfunction
 
-  // W(q) from the turn index of a phase, with the quarter-wave table
+  // W(q) from the turn index of a phase. One table read gives QW[i] and
+  // QW[1024 - i], because the table holds both halves of each octant pair.
   function automatic twiddle_cplx_t twiddle_of(phase_t phase);
     logic [TWIDDLE_TURN_W-1:0] turn;
-    logic [10:0] index;
-    logic [10:0] mirror;
+    logic [9:0] index;
+    logic upper;
+    logic [9:0] pair_index;
+    logic [2*WAVE_W-1:0] pair;
     logic [WAVE_W-1:0] sine_table;
     logic [WAVE_W-1:0] cosine_table;
     twiddle_t sine;
     twiddle_t cosine;
     twiddle_cplx_t twiddle;
     turn = TWIDDLE_TURN_W'((phase + (phase_t'(1) << (PHASE_W - TWIDDLE_TURN_W - 1))) >> (PHASE_W - TWIDDLE_TURN_W));
-    index = {1'b0, turn[9:0]};
-    mirror = 11'(QUARTER_WAVE) - index;
-    sine_table = QUARTER_WAVE_TABLE[index];
-    cosine_table = QUARTER_WAVE_TABLE[mirror];
+    index = turn[9:0];
+    upper = index > 10'(OCTANT);
+    pair_index = upper ? 10'(QUARTER_WAVE) - index : index;
+    pair = OCTANT_TABLE[pair_index];
+    sine_table = upper ? pair[WAVE_W-1:0] : pair[2*WAVE_W-1:WAVE_W];
+    cosine_table = upper ? pair[2*WAVE_W-1:WAVE_W] : pair[WAVE_W-1:0];
     sine = twiddle_t'(sine_table);
     cosine = twiddle_t'(cosine_table);
     case (turn[11:10])
