@@ -173,7 +173,7 @@ module aly_idft_checker
       else $error("aly_idft: bank %0d sub-bank %0d row read and written together", bank, sub_bank);
     end
 
-    a_row_range :
+    a_free_unread :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_state[bank] == 3'd0 |-> !(|{bank_read[bank][0].valid, bank_read[bank][1].valid,
         bank_read[bank][2].valid, bank_read[bank][3].valid}))
