@@ -30,6 +30,28 @@ def recip_table():
     return [round_half_up(2**17 / ((i + 64.5) / 64)) for i in range(RECIP_ENTRIES)]
 
 
+def format_case(name, index_width, width, values, segment_bits=6):
+    """A constant table as a function of nested cases.
+
+    Each inner case holds 2^segment_bits entries, so that synthesis sees
+    small ROMs that it builds as logic.
+    """
+    outer_width = index_width - segment_bits
+    segments = (len(values) + (1 << segment_bits) - 1) >> segment_bits
+    lines = [f"  function automatic logic [{width - 1}:0] {name}(logic [{index_width - 1}:0] index);",
+             f"    logic [{width - 1}:0] value;", "    value = '0;",
+             f"    case (index[{index_width - 1}:{segment_bits}])"]
+    for segment in range(segments):
+        part = values[segment << segment_bits:(segment + 1) << segment_bits]
+        labels = [f"{segment_bits}'d{index}:" for index in range(len(part))]
+        lines += [f"      {outer_width}'d{segment}: begin", f"        case (index[{segment_bits - 1}:0])"]
+        for label, entry in zip(labels, part):
+            lines.append(f"          {label} value = {width}'d{entry};")
+        lines += ["          default: value = '0;", "        endcase", "      end"]
+    lines += ["      default: value = '0;", "    endcase", "    return value;", "  endfunction"]
+    return lines
+
+
 def format_table(name, width, values):
     lines = [f"  localparam logic [{width - 1}:0] {name}[{len(values)}] = '{{"]
     for index, value in enumerate(values):
@@ -118,9 +140,10 @@ def idft_package():
              "    logic [PASSES_MAX-1:0][2:0] radix;", "    logic [PASSES_MAX-1:0][9:0] span;",
              "    logic [PASSES_MAX-1:0][11:0] jump;", "    logic [31:0] step;", "  } idft_plan_t;", "",
              "  // QW[k] in the upper and QW[1024 - k] in the lower half, k = 0 to 512, with",
-             "  // QW[i] = round(2^15 * sin(2 pi i / 4096))"]
+             "  // QW[i] = round(2^15 * sin(2 pi i / 4096)). It is a case, not an array,",
+             "  // so that synthesis builds logic rather than a memory."]
     octant = [(wave[k] << 16) | wave[QUARTER_WAVE - k] for k in range(QUARTER_WAVE // 2 + 1)]
-    lines += format_table("OCTANT_TABLE", 32, octant)
+    lines += format_case("octant_pair", 10, 32, octant)
     lines += ["", "  // radix plan, spans and drain jumps by PRB count, pass 0 in entry 0",
               "  function automatic idft_plan_t idft_plan(logic [8:0] prb);", "    idft_plan_t plan;",
               "    plan = '0;", "    case (prb)"]

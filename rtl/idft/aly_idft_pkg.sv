@@ -127,7 +127,7 @@ package aly_idft_pkg;
     index = turn[9:0];
     upper = index > 10'(OCTANT);
     pair_index = upper ? 10'(QUARTER_WAVE) - index : index;
-    pair = OCTANT_TABLE[pair_index];
+    pair = octant_pair(pair_index);
     sine_table = upper ? pair[WAVE_W-1:0] : pair[2*WAVE_W-1:WAVE_W];
     cosine_table = upper ? pair[2*WAVE_W-1:WAVE_W] : pair[WAVE_W-1:0];
     sine = twiddle_t'(sine_table);
@@ -141,56 +141,34 @@ package aly_idft_pkg;
     return twiddle;
   endfunction
 
-  // residues of n * m for n, m below 5
-  localparam logic [2:0] RESIDUE_THREE[17] = '{
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd0,
-      3'd1
-  };
-  localparam logic [2:0] RESIDUE_FIVE[17] = '{
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd3,
-      3'd4,
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd3,
-      3'd4,
-      3'd0,
-      3'd1,
-      3'd2,
-      3'd3,
-      3'd4,
-      3'd0,
-      3'd1
-  };
-
   // index q = (n * m) mod r of the butterfly root that point n gives output m
   function automatic logic [2:0] root_index(logic [2:0] point, logic [2:0] output_index,
                                             logic [2:0] radix);
     logic [4:0] product;
+    logic [4:0] residue;
     product = 5'(point) * 5'(output_index);
     case (radix)
       3'd2: return {2'b00, product[0]};
       3'd4: return {1'b0, product[1:0]};
-      3'd3: return RESIDUE_THREE[product];
-      default: return RESIDUE_FIVE[product];
+      3'd3: begin
+        // subtract 3 up to five times, the product being at most 16
+        residue = product;
+        for (int step = 0; step < 5; step++) begin
+          if (residue >= 5'd3) begin
+            residue = residue - 5'd3;
+          end
+        end
+        return residue[2:0];
+      end
+      default: begin
+        residue = product;
+        for (int step = 0; step < 3; step++) begin
+          if (residue >= 5'd5) begin
+            residue = residue - 5'd5;
+          end
+        end
+        return residue[2:0];
+      end
     endcase
   endfunction
 
