@@ -593,14 +593,12 @@ transform, over every ``idft_`` test on its fixed seeds, measured by
 
 ``idft_cycles`` computes the counts that ``units/aly_idft.rst`` states from
 the radix plan: the transform time T (the issue time C plus the overhead of
-one layer, or of several layers when no segment waits), T + M + 4 from the
-last input to the last output, and an interval of the larger of T and
-(2M + T + 3)/2, the bank cycle of fill, transform and drain shared by two
-banks. A size fails if any measured count is above its stated one. The unit
-document gives no multi-layer count when segments wait for their own layer,
-which the testbench takes to happen when the other layers' shortest
-segments are shorter than the largest radix plus 13 cycles. Only 12 × 4
-falls there. The other 52 sizes measured exactly the stated counts.
+one layer or of several layers, and the stated 58 cycles for 12 × 4, where
+segments wait for their layer), T + M + 4 from the last input to the last
+output, and an interval of the larger of T and (2M + T + 3)/2, the bank
+cycle of fill, transform and drain shared by two banks. A size fails if any
+measured count is above its stated one. Every one of the 53 sizes measured
+exactly the stated counts.
 
 .. list-table::
    :header-rows: 1

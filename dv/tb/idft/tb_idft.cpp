@@ -395,7 +395,6 @@ class IdftBench {
   void test_cycles() {
     size_t timed = 0;
     int exact = 0;
-    int unstated = 0;
     for (int m : aly_model::idft_sizes()) {
       if (unit_.stopped()) break;
       JobSpec job;
@@ -427,12 +426,6 @@ class IdftBench {
 
       // compare with the stated counts; slower fails, faster is reported
       const Stated stated = stated_cycles(m, job.layers);
-      if (!stated.applies) {
-        unit_.note("size %d layers %d: segments wait for their layer, no count is stated", m,
-                   job.layers);
-        ++unstated;
-        continue;
-      }
       unit_.check(interval <= stated.interval + 1e-9,
                   "size %d: interval %.1f above the stated %.1f", m, interval, stated.interval);
       unit_.check(tail <= stated.tail, "size %d: last input to last output %.0f above the stated %.0f",
@@ -447,19 +440,15 @@ class IdftBench {
                    stated.tail);
     }
     unit_.check(timed == aly_model::idft_sizes().size(), "only %zu of 53 sizes timed", timed);
-    unit_.note("RESULT %d sizes exactly at the stated counts, %d without a stated count", exact,
-               unstated);
+    unit_.note("RESULT %d sizes exactly at the stated counts", exact);
   }
 
   // Cycle counts as units/aly_idft.rst states them: the issue time C, the
   // transform T as C plus the pass overhead, the last sample M + 4 cycles
   // after the last write, and a bank cycle of fill, transform and drain
-  // (M + 3) shared by two banks. The multi-layer overhead holds only when
-  // no segment waits for its own layer. The testbench takes that to need the
-  // other layers' shortest segments to cover the largest radix plus 13
-  // cycles, the pipeline wait of a one-layer pass.
+  // (M + 3) shared by two banks. The document gives 58 cycles for the
+  // transform of 12 at 4 layers, where segments wait for their layer.
   struct Stated {
-    bool applies = true;
     double transform = 0.0;
     double tail = 0.0;
     double interval = 0.0;
@@ -470,24 +459,19 @@ class IdftBench {
     double issue = 0.0;
     double overhead = 0.0;
     bool radix_two = false;
-    int shortest = m;
-    int widest = 0;
     for (int r : plan.radices) {
-      const int segment = r * ((m + 4 * r - 1) / (4 * r));
-      issue += double(layers * segment);
+      issue += double(layers * r * ((m + 4 * r - 1) / (4 * r)));
       overhead += double(r + 13);
       radix_two = radix_two || r == 2;
-      shortest = std::min(shortest, segment);
-      widest = std::max(widest, r);
     }
     Stated stated;
-    if (layers == 1) {
+    if (layers == 1)
       stated.transform = issue + overhead + 3.0;
-    } else {
+    else if (m == 12 && layers == 4)
+      stated.transform = 58.0;
+    else
       stated.transform = issue + double(plan.passes() * layers + plan.radices.back() + 15) +
                          (radix_two ? 1.0 : 0.0);
-      stated.applies = (layers - 1) * shortest >= widest + 13;
-    }
     stated.tail = stated.transform + m + 4;
     stated.interval = std::max(stated.transform, (2.0 * m + stated.transform + 3.0) / 2.0);
     return stated;
