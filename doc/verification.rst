@@ -1338,8 +1338,9 @@ that does not build, or a missing tool or package, as a failure.
      - the 53 sizes and their radix plans (1,200 and 3,240 as listed in
        ``numerics.rst``), the output positions as a permutation, the kernel
        constants against their table, QW and STEP_M against their formulas,
-       W(0) exact; the impulse at subcarrier 0 and the constant input
-       exactly; a single tone, and uniform, Gaussian, saturated and QAM data
+       W(0) exact; the impulse at subcarrier 0, the constant input and
+       single tones at M/4, M/2 and 3M/4 exactly; a tone at a random
+       subcarrier, and uniform, Gaussian, saturated and QAM data
        at every size within 2^−9 of a direct sum in long double, bit-true
        against double within 2^−9, and double within 10^−12; no output
        saturation; zero input, inputs of ±1 and a layer 24 dB weaker, and a

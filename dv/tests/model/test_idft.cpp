@@ -243,10 +243,11 @@ static void check_accuracy(std::mt19937_64& random) {
   check(fits, "mantissas fit 18 bits and exponents fit 5 bits");
 }
 
-// impulse at k = 0 and a constant input have exact results
+// impulse at k = 0, a constant input and quarter-rate tones have exact results
 static void check_exact() {
   bool impulse = true;
   bool constant = true;
+  bool quarter = true;
   const int64_t a_re = 65536;
   const int64_t a_im = -32768;
   for (int m : idft_sizes()) {
@@ -266,9 +267,29 @@ static void check_exact() {
     e = idft_layer<int64_t>(x.re, x.im, z_re, z_im);
     constant = constant && (z_re[0] << e) == a_re * m && (z_im[0] << e) == a_im * m;
     for (int t = 1; t < m; ++t) constant = constant && z_re[t] == 0 && z_im[t] == 0;
+
+    // rotate A by j^q per sample for a tone at q M / 4
+    for (int q = 1; q < 4; ++q) {
+      x.re.assign(m, 0);
+      x.im.assign(m, 0);
+      x.re[q * m / 4] = a_re;
+      x.im[q * m / 4] = a_im;
+      e = idft_layer<int64_t>(x.re, x.im, z_re, z_im);
+      for (int t = 0; t < m; ++t) {
+        int64_t want_re = a_re;
+        int64_t want_im = a_im;
+        for (int turn = 0; turn < (q * t) % 4; ++turn) {
+          const int64_t re = -want_im;
+          want_im = want_re;
+          want_re = re;
+        }
+        quarter = quarter && (z_re[t] << e) == want_re && (z_im[t] << e) == want_im;
+      }
+    }
   }
   check(impulse, "impulse at subcarrier 0 gives its value at every sample exactly");
   check(constant, "constant input gives M times its value at sample 0 and zero elsewhere exactly");
+  check(quarter, "tones at M/4, M/2 and 3M/4 give A j^(qt) exactly, because pass 1 is radix 4");
 }
 
 // a single subcarrier is a tone in time
