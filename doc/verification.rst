@@ -503,19 +503,13 @@ job's layers carry new random values with every item and on idle cycles,
 held while an item waits, because they must not reach the output.
 
 The testbench keeps the expected output order, which is every symbol and
-marker in input order. A symbol whose t = 0 item has been presented with
-``idft_white_valid`` high, taken or not, has started to drain and must drain
-to its end. The unit counts a symbol as draining from the drain's first
-read, 3 or more cycles before its t = 0 item shows, so on the cycle an
-ABORTED marker is accepted the testbench leaves one symbol of the context
-undecided: the first whole symbol that has not shown its t = 0 item,
-provided that every entry before it has left or is draining. That symbol
-must then either drain in full or never show, and it may drain only if at
-most 6 items of earlier symbols were still to leave when the marker was
-accepted (the 4-item output FIFO and 2 drain reads in flight). Every other
-symbol of the context that has not started is removed from the expected
-order. A marker of any other status removes only an incomplete symbol. An
-item that is not the next one of the expected order fails the run.
+marker in input order. As ``units/aly_idft.rst`` defines it, a symbol has
+started to drain once its t = 0 item has been presented with
+``idft_white_valid`` high, taken or not, and it must then drain to its end.
+On the cycle an ABORTED marker is accepted, every symbol of its context
+that has not started to drain is removed from the expected order. A marker
+of any other status removes only an incomplete symbol. An item that is not
+the next one of the expected order fails the run.
 
 A run also fails when ``mmse_idft_ready`` is high while ``gate_open`` is
 low, when ``busy`` is low while an accepted marker or an accepted symbol

@@ -24,8 +24,6 @@ constexpr int kStatusReadError = 2;
 constexpr int kStatusAborted = 4;
 constexpr int64_t kFullScale = (int64_t(1) << 17) - 1;
 constexpr int kIdleLimit = 200000;
-// output FIFO depth plus drain reads in flight, from units/aly_idft.rst
-constexpr int kDrainAhead = 6;
 const double kBound = std::ldexp(1.0, -9);
 
 int32_t sign_extend(uint32_t value, int width) {
@@ -125,8 +123,6 @@ struct Symbol {
   int received = 0;
   bool started = false;
   bool dropped = false;
-  bool undecided = false;
-  int ahead_at_abort = 0;
   bool finished = false;
   int out_next = 0;
   uint64_t first_in = 0;
@@ -343,9 +339,11 @@ class IdftBench {
       jobs.push_back(job);
     }
     run_jobs(jobs, Pacing{0.0, 0.8, Gate::kOpen});
+    int second_dropped = 0;
+    for (const Symbol& symbol : current_) second_dropped += symbol.dropped;
     unit_.note("%d symbols dropped, %d of aborted jobs drained", dropped, drained);
-    unit_.note("next symbol at an abort: %d drained (at most %d items ahead), %d dropped",
-               undecided_drained_, most_ahead_, undecided_dropped_);
+    unit_.note("%d second symbols dropped at the hand-over, %d drained", second_dropped,
+               16 - second_dropped);
     unit_.check(dropped > 0, "no symbol was dropped by an abort");
     unit_.check(drained > 0, "no symbol that was draining at an abort drained");
     report_errors();
@@ -813,24 +811,6 @@ class IdftBench {
         const TimeItem seen = read_output();
         if (was_stalled) unit_.check(seen == stalled_item, "time item changed while stalled");
         head = skip_dropped(head);
-        if (head < entries_.size() && !entries_[head].marker) {
-          Symbol& symbol = current_[entries_[head].symbol];
-          if (symbol.undecided) {
-            symbol.undecided = false;
-            if (seen == expected_item(symbol, 0)) {
-              ++undecided_drained_;
-              most_ahead_ = std::max(most_ahead_, symbol.ahead_at_abort);
-              unit_.check(symbol.ahead_at_abort <= kDrainAhead,
-                          "a symbol drained past an abort that came with %d earlier items still "
-                          "to leave",
-                          symbol.ahead_at_abort);
-            } else {
-              symbol.dropped = true;
-              ++undecided_dropped_;
-              head = skip_dropped(head);
-            }
-          }
-        }
         if (head >= entries_.size()) {
           char text[512];
           describe(seen, text, sizeof text);
@@ -936,9 +916,7 @@ class IdftBench {
 
   // Symbols of an ABORTED marker's context that have not started to drain
   // are dropped, and any other marker drops only an incomplete symbol.
-  // A symbol counts as draining from the drain's first read, 3 or more
-  // cycles before its t = 0 item shows, so the next symbol may go either way
-  // when nothing that must leave before it is still waiting.
+  // A symbol counts as draining once its t = 0 item is presented.
   void apply_marker(int marker_entry) {
     const Entry& marker = entries_[marker_entry];
     int first = marker_entry;
@@ -947,15 +925,8 @@ class IdftBench {
     for (int e = first; e < marker_entry; ++e) {
       Symbol& symbol = current_[entries_[e].symbol];
       const bool incomplete = symbol.sent < symbol.m;
-      if (incomplete) {
+      if (incomplete || (marker.hdr.status == kStatusAborted && !symbol.started))
         symbol.dropped = true;
-      } else if (marker.hdr.status == kStatusAborted && !symbol.started) {
-        if (next_to_drain(e)) {
-          symbol.undecided = true;
-          symbol.ahead_at_abort = items_ahead(e);
-        } else
-          symbol.dropped = true;
-      }
     }
   }
 
@@ -964,31 +935,6 @@ class IdftBench {
     const Symbol& symbol = current_[item.wait_symbol];
     if (item.wait_tail < 0) return symbol.started;
     return symbol.finished || symbol.out_next >= symbol.m - item.wait_tail;
-  }
-
-  // items of draining symbols before this entry still to be taken
-  int items_ahead(int index) const {
-    int items = 0;
-    for (int e = 0; e < index; ++e) {
-      const Entry& entry = entries_[e];
-      if (entry.marker || entry.done) continue;
-      const Symbol& symbol = current_[entry.symbol];
-      if (symbol.started && !symbol.finished) items += symbol.m - symbol.out_next;
-    }
-    return items;
-  }
-
-  // every entry before this one has left, is dropped or is draining
-  bool next_to_drain(int index) const {
-    for (int e = 0; e < index; ++e) {
-      const Entry& entry = entries_[e];
-      if (entry.done) continue;
-      if (entry.marker) return false;
-      const Symbol& symbol = current_[entry.symbol];
-      if (symbol.dropped || symbol.finished || symbol.started) continue;
-      return false;
-    }
-    return true;
   }
 
   size_t skip_dropped(size_t head) {
@@ -1090,9 +1036,6 @@ class IdftBench {
   std::array<int64_t, kLayersMax> unused_re_{};
   std::array<int64_t, kLayersMax> unused_im_{};
   uint64_t gate_closed_cycles_ = 0;
-  int undecided_drained_ = 0;
-  int undecided_dropped_ = 0;
-  int most_ahead_ = 0;
 };
 
 }  // namespace
