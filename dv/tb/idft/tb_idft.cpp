@@ -127,7 +127,6 @@ struct Symbol {
   int out_next = 0;
   uint64_t first_in = 0;
   uint64_t last_in = 0;
-  uint64_t first_out = 0;
   uint64_t last_out = 0;
 };
 
@@ -823,10 +822,7 @@ class IdftBench {
           expected.hdr = entry.hdr;
         } else {
           Symbol& symbol = current_[entry.symbol];
-          if (!symbol.started) {
-            symbol.started = true;
-            symbol.first_out = unit_.cycle();
-          }
+          symbol.started = true;
           expected = expected_item(symbol, symbol.out_next);
         }
         if (!entry.accepted) {
