@@ -444,6 +444,14 @@ specification states.
      - ``arith_table``, ``arith_random``
      - 2^−13
      - 2^−13.42 and 2^−13.89
+   * - ``aly_idft`` symbols back to back at 4 × 1,200 and 1 × 3,240
+     - ``idft_cycles``
+     - 6,040 and 6,136 cycles (``units/aly_idft.rst``)
+     - 6,040 and 6,136 cycles, every size as stated
+   * - largest error of the ``aly_idft`` output against the exact transform
+     - every ``idft_`` test
+     - 2^−9
+     - 2^−9.72 (2,400 points)
 
 The unit testbenches run the large build's parameters only. ``aly_qr`` runs
 with ``gate_open`` held high, and its tests drive neither INVALID markers nor
