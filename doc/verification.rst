@@ -444,6 +444,14 @@ specification states.
      - ``arith_table``, ``arith_random``
      - 2^−13
      - 2^−13.42 and 2^−13.89
+   * - ``aly_idft`` symbols back to back at 4 × 1,200 and 1 × 3,240
+     - ``idft_cycles``
+     - 6,040 and 6,136 cycles (``units/aly_idft.rst``)
+     - 6,040 and 6,136 cycles, every size as stated
+   * - largest error of the ``aly_idft`` output against the exact transform
+     - every ``idft_`` test
+     - 2^−9
+     - 2^−9.72 (2,400 points)
 
 The unit testbenches run the large build's parameters only. ``aly_qr`` runs
 with ``gate_open`` held high, and its tests drive neither INVALID markers nor
@@ -503,19 +511,13 @@ job's layers carry new random values with every item and on idle cycles,
 held while an item waits, because they must not reach the output.
 
 The testbench keeps the expected output order, which is every symbol and
-marker in input order. A symbol whose t = 0 item has been presented with
-``idft_white_valid`` high, taken or not, has started to drain and must drain
-to its end. The unit counts a symbol as draining from the drain's first
-read, 3 or more cycles before its t = 0 item shows, so on the cycle an
-ABORTED marker is accepted the testbench leaves one symbol of the context
-undecided: the first whole symbol that has not shown its t = 0 item,
-provided that every entry before it has left or is draining. That symbol
-must then either drain in full or never show, and it may drain only if at
-most 6 items of earlier symbols were still to leave when the marker was
-accepted (the 4-item output FIFO and 2 drain reads in flight). Every other
-symbol of the context that has not started is removed from the expected
-order. A marker of any other status removes only an incomplete symbol. An
-item that is not the next one of the expected order fails the run.
+marker in input order. As ``units/aly_idft.rst`` defines it, a symbol has
+started to drain once its t = 0 item has been presented with
+``idft_white_valid`` high, taken or not, and it must then drain to its end.
+On the cycle an ABORTED marker is accepted, every symbol of its context
+that has not started to drain is removed from the expected order. A marker
+of any other status removes only an incomplete symbol. An item that is not
+the next one of the expected order fails the run.
 
 A run also fails when ``mmse_idft_ready`` is high while ``gate_open`` is
 low, when ``busy`` is low while an accepted marker or an accepted symbol
@@ -593,14 +595,12 @@ transform, over every ``idft_`` test on its fixed seeds, measured by
 
 ``idft_cycles`` computes the counts that ``units/aly_idft.rst`` states from
 the radix plan: the transform time T (the issue time C plus the overhead of
-one layer, or of several layers when no segment waits), T + M + 4 from the
-last input to the last output, and an interval of the larger of T and
-(2M + T + 3)/2, the bank cycle of fill, transform and drain shared by two
-banks. A size fails if any measured count is above its stated one. The unit
-document gives no multi-layer count when segments wait for their own layer,
-which the testbench takes to happen when the other layers' shortest
-segments are shorter than the largest radix plus 13 cycles. Only 12 × 4
-falls there. The other 52 sizes measured exactly the stated counts.
+one layer or of several layers, and the stated 58 cycles for 12 × 4, where
+segments wait for their layer), T + M + 4 from the last input to the last
+output, and an interval of the larger of T and (2M + T + 3)/2, the bank
+cycle of fill, transform and drain shared by two banks. A size fails if any
+measured count is above its stated one. Every one of the 53 sizes measured
+exactly the stated counts.
 
 .. list-table::
    :header-rows: 1
@@ -1340,8 +1340,9 @@ that does not build, or a missing tool or package, as a failure.
      - the 53 sizes and their radix plans (1,200 and 3,240 as listed in
        ``numerics.rst``), the output positions as a permutation, the kernel
        constants against their table, QW and STEP_M against their formulas,
-       W(0) exact; the impulse at subcarrier 0 and the constant input
-       exactly; a single tone, and uniform, Gaussian, saturated and QAM data
+       W(0) exact; the impulse at subcarrier 0, the constant input and
+       single tones at M/4, M/2 and 3M/4 exactly; a tone at a random
+       subcarrier, and uniform, Gaussian, saturated and QAM data
        at every size within 2^−9 of a direct sum in long double, bit-true
        against double within 2^−9, and double within 10^−12; no output
        saturation; zero input, inputs of ±1 and a layer 24 dB weaker, and a
