@@ -14,12 +14,12 @@ TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
 .PHONY: all lint elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
-.PHONY: lint-white elab-white
+.PHONY: lint-white elab-white lint-idft elab-idft
 
 all: lint elab test
 
 # lint each shipped build with Verilator and slang
-lint: $(addprefix lint-,$(BUILDS)) lint-white
+lint: $(addprefix lint-,$(BUILDS)) lint-white lint-idft
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator -Wall, $* build"
@@ -37,8 +37,17 @@ lint-white:
 	@echo "lint: slang, aly_white"
 	$(SLANG) -q -DALY_ASSERT -f rtl/white.f $(WHITE_CHECKERS) --top aly_white
 
+# aly_idft is not yet in aly_top either, so it is checked the same way
+IDFT_CHECKERS := rtl/checkers/aly_idft_checker.sv rtl/checkers/aly_idft_bind.sv
+
+lint-idft:
+	@echo "lint: verilator -Wall, aly_idft"
+	$(VERILATOR) --lint-only -Wall -DALY_ASSERT $(LINT_WAIVERS) -f rtl/idft.f $(IDFT_CHECKERS) --top-module aly_idft
+	@echo "lint: slang, aly_idft"
+	$(SLANG) -q -DALY_ASSERT -f rtl/idft.f $(IDFT_CHECKERS) --top aly_idft
+
 # elaborate each build in Yosys and check for latches, loops and drivers
-elab: $(addprefix elab-,$(BUILDS)) elab-white
+elab: $(addprefix elab-,$(BUILDS)) elab-white elab-idft
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: yosys read_slang, $* build"
@@ -49,6 +58,11 @@ elab-white:
 	@echo "elab: yosys read_slang, aly_white"
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh rtl/white.f aly_white $(BUILD)/elab/white.log
+
+elab-idft:
+	@echo "elab: yosys read_slang, aly_idft"
+	@mkdir -p $(BUILD)/elab
+	scripts/elab.sh rtl/idft.f aly_idft $(BUILD)/elab/idft.log
 
 # self-checking tests
 test:

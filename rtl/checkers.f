@@ -1,6 +1,7 @@
 rtl/checkers/aly_activity_counter.sv
 rtl/checkers/aly_cfg_checker.sv
 rtl/checkers/aly_fifo_checker.sv
+rtl/checkers/aly_idft_checker.sv
 rtl/checkers/aly_kb_array_checker.sv
 rtl/checkers/aly_kb_checker.sv
 rtl/checkers/aly_kb_level_checker.sv
@@ -20,6 +21,7 @@ rtl/checkers/aly_white_checker.sv
 rtl/checkers/aly_wr_checker.sv
 rtl/checkers/aly_cfg_bind.sv
 rtl/checkers/aly_common_bind.sv
+rtl/checkers/aly_idft_bind.sv
 rtl/checkers/aly_kb_bind.sv
 rtl/checkers/aly_lin_bind.sv
 rtl/checkers/aly_llr_bind.sv

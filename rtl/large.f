@@ -5,6 +5,8 @@ rtl/mmse/aly_mmse_pkg.sv
 rtl/kb/aly_kb_pkg.sv
 rtl/wr/aly_wr_pkg.sv
 rtl/white/aly_white_pkg.sv
+rtl/idft/aly_idft_tables_pkg.sv
+rtl/idft/aly_idft_pkg.sv
 rtl/common/aly_clock_gate.sv
 rtl/common/aly_fifo.sv
 rtl/common/aly_ram_1p.sv
@@ -63,4 +65,10 @@ rtl/wr/aly_wr_demap.sv
 rtl/wr/aly_wr_issue.sv
 rtl/wr/aly_wr_packer.sv
 rtl/wr/aly_wr_wdata.sv
+rtl/idft/aly_idft.sv
+rtl/idft/aly_idft_bank.sv
+rtl/idft/aly_idft_drain.sv
+rtl/idft/aly_idft_engine.sv
+rtl/idft/aly_idft_lane.sv
+rtl/idft/aly_idft_writeback.sv
 rtl/top/aly_top.sv
