@@ -29,6 +29,7 @@ kb    kb_tie        1 2
 kb    kb_mixed      1 2 3
 kb    kb_throughput 1
 kb    kb_reset      1 2
+kb    kb_gated      1 2
 "
 
 # RTL of one unit directory, as the large build lists it, with its checkers

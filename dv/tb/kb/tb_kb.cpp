@@ -95,6 +95,7 @@ class KbBench {
         {"kb_mixed", [this] { test_mixed(); }},
         {"kb_throughput", [this] { test_throughput(); }},
         {"kb_reset", [this] { test_reset(); }},
+        {"kb_gated", [this] { test_gated(); }},
     });
   }
 
@@ -185,6 +186,21 @@ class KbBench {
     std::vector<Vector> vectors;
     for (int i = 0; i < 60; ++i) vectors.push_back(channel_vector(Draw()));
     run_vectors(vectors, Pacing{0.2, 0.3});
+  }
+
+  // Single vectors with long gaps behind a clock gate that the testbench
+  // runs by the power manager's rule, so the gate would close while one
+  // level holds the only vector if busy dropped there.
+  void test_gated() {
+    for (int round = 0; round < 2 && !unit_.stopped(); ++round) {
+      std::vector<Vector> vectors;
+      for (int i = 0; i < 40; ++i) {
+        Draw draw;
+        draw.layers_low = 1;
+        vectors.push_back(channel_vector(draw));
+      }
+      run_gated(vectors, int(unit_.range(1, 4)));
+    }
   }
 
   // Feed 4-layer vectors without gaps or backpressure and time the middle
@@ -722,6 +738,89 @@ class KbBench {
     unit_.check(level_mismatches_ == 0,
                 "the model's survivors differ from the enumeration at some level in %d lists",
                 level_mismatches_);
+    unit_.check(model_mismatches_ == 0, "%d of %d lists differ from the model", model_mismatches_,
+                lists_);
+    unit_.check(enumeration_mismatches_ == 0,
+                "%d of %d lists are not the K smallest of the enumeration",
+                enumeration_mismatches_, lists_);
+    model_mismatches_ = symbol_mismatches_ = enumeration_mismatches_ = lists_ = 0;
+    level_mismatches_ = 0;
+  }
+
+  // The gate opens on the edge after a cycle with the offer or busy high and
+  // closes after idle_limit cycles with both low. The engine sees a clock
+  // edge only after a cycle in which the gate was open.
+  void run_gated(std::vector<Vector>& vectors, int idle_limit) {
+    for (size_t i = 0; i < vectors.size(); ++i) vectors[i].ctx = int(unit_.range(0, 7));
+    top().gate_open = 1;
+    top().list_ready = 0;
+    drive(nullptr);
+    unit_.reset(int(unit_.range(2, 8)));
+    bool open = true;
+    int idle = 0;
+    int closures = 0;
+    int closed_cycles = 0;
+    size_t next = 0;
+    size_t out = 0;
+    bool presenting = false;
+    uint64_t quiet = 0;
+    uint64_t gap_end = 0;
+    uint64_t cycle = 0;
+    unit_.note("PM_IDLE %d, %zu vectors one at a time", idle_limit, vectors.size());
+    while (out < vectors.size() && !unit_.stopped()) {
+      // offer the next vector once the last list has left and the gap has passed
+      if (!presenting && next == out && next < vectors.size() && cycle >= gap_end)
+        presenting = true;
+      drive(presenting ? &vectors[next] : nullptr);
+      top().list_ready = !unit_.chance(0.2);
+      top().gate_open = open;
+      unit_.eval();
+      if (!open) unit_.check(!top().vector_ready, "disp_kb_ready high with the gate closed");
+      if (next > out) {
+        unit_.check(top().busy, "busy low with a vector in the engine");
+        unit_.check(open, "gate closed with a vector in the engine");
+      }
+
+      // transfers happen only on an edge the engine sees
+      bool moved = false;
+      if (open && top().list_valid && top().list_ready) {
+        compare(vectors[out], read_list(), top().list_ctx, out);
+        ++out;
+        moved = true;
+        gap_end = cycle + unit_.range(20, 200);
+      }
+      if (open && presenting && top().vector_ready) {
+        ++next;
+        presenting = false;
+        moved = true;
+      }
+      const bool wake = presenting || top().busy;
+      if (open) {
+        if (!unit_.tick()) break;
+      } else {
+        ++closed_cycles;
+      }
+      ++cycle;
+
+      // the gate's registered open state for the next cycle
+      if (wake) {
+        idle = 0;
+        open = true;
+      } else if (open && ++idle >= idle_limit) {
+        open = false;
+        idle = 0;
+        ++closures;
+      }
+      quiet = moved ? 0 : quiet + 1;
+      if (quiet > kIdleLimit) {
+        unit_.fail("no transfer for %d cycles: %zu of %zu vectors in, %zu lists out, gate %s",
+                   kIdleLimit, next, vectors.size(), out, open ? "open" : "closed");
+        break;
+      }
+    }
+    unit_.note("RESULT gate closed %d times, for %d cycles, around %zu lists", closures,
+               closed_cycles, out);
+    unit_.check(closures >= int(vectors.size()) - 1, "the gate closed only %d times", closures);
     unit_.check(model_mismatches_ == 0, "%d of %d lists differ from the model", model_mismatches_,
                 lists_);
     unit_.check(enumeration_mismatches_ == 0,
