@@ -580,10 +580,15 @@ void test_pm_load(Tb& tb) {
            format("PM_THRESH reads 0x%08x after reset, expected 0x%08x", thresh,
                   ALY_PM_THRESH(16, 64)));
 
-  // the credit term, with thresholds that move around a constant load
+  // The credit term, with thresholds that move around a constant load.
+  // LOAD_HIGH carries over from round to round.
+  LoadRule rule;
+  uint64_t credit = 0;
   for (int round = 0; round < 4; ++round) {
-    LoadRule rule;
-    if (round == 1) {
+    if (round == 0) {
+      rule.low = 16;
+      rule.high = 64;
+    } else if (round == 1) {
       rule.low = (uint32_t)tb.uniform(2, 10);
       rule.high = rule.low + (uint32_t)tb.uniform(1, 20);
     } else if (round == 2) {
@@ -596,8 +601,9 @@ void test_pm_load(Tb& tb) {
     const uint32_t mode = round == 3 ? ALY_PM_ENGINES_ONE : ALY_PM_ENGINES_AUTO;
     write_pm_ctrl(tb, ALY_PM_GATE_EN | mode);
     tb.axil.wr(ALY_REG_PM_THRESH, ALY_PM_THRESH(rule.low, rule.high));
+    rule.settle(4 * credit);
     clear_credit(tb);
-    uint64_t credit = 0;
+    credit = 0;
     rule.settle(0);
     check_load(tb, rule, mode, 0, "no credit");
     tb.note(format("round %d: LOW %u HIGH %u, ENGINE_MODE %u", round, rule.low, rule.high, mode));
@@ -631,13 +637,13 @@ void test_pm_load(Tb& tb) {
     move(level + 1, level + 2, "LOW just above the load");
     move(level + 1, level - 1, "HIGH just below the load, LOW above it");
   }
-  clear_credit(tb);
-
   // the job term: descriptors in the ring do not count, started K-best jobs do
-  LoadRule rule;
   rule.low = 4;
   rule.high = 16;
   tb.axil.wr(ALY_REG_PM_THRESH, ALY_PM_THRESH(rule.low, rule.high));
+  rule.settle(4 * credit);
+  clear_credit(tb);
+  rule.settle(0);
   write_pm_ctrl(tb, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
   int kinds_seen = 0;
   for (int kind = 0; kind < 5; ++kind) {
