@@ -239,7 +239,10 @@ the edge after, so it has at most two, and only one when the gate was
 already open. A group in WAKE never holds work, because it is not fed. The
 drain cycles, in which the group still holds work, are not part of the
 bound, because they depend on how fast the rest of the block takes the
-group's output.
+group's output. In the top-level test pm_quiesce (``dv/tb/top/run_tests.sh
+large pm_quiesce``, seed 1) the longest quiesce of an engine under traffic
+took 527 cycles from the PM_CTRL write to QUIESCE low, and a reopen took at
+most 6 cycles.
 
 Isolation policy
 ----------------
@@ -257,9 +260,27 @@ implements these rules for the job whose data is in the stage:
 * lanes of list entries that are not valid never load.
 
 A lane that is not loaded keeps its old value, which no later stage reads
-for that job. The bound checkers of aly_qr, aly_mmse, aly_lin and aly_llr
-assert the layer and antenna rules on the lanes that the checker can see
-(see Known limitations), and the aly_kb checkers assert the level rule.
+for that job. Each check below asserts that the registers keep their value
+on every edge on which their stage loads an item whose job lacks the lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - registers checked
+     - checker
+   * - aly_lin
+     - stage 0 and stage 1 operands per layer
+     - ``aly_lin_checker``
+   * - aly_llr
+     - symbol bits per tree level, and every per-slot register of stages 2 to 6 per sorted position
+     - ``aly_llr_checker``
+   * - aly_qr
+     - norm and cross products, norm sums and rounded norms per column of every step
+     - ``aly_qr_step_checker``
+   * - aly_mmse
+     - Gram products per antenna
+     - ``aly_mmse_gram_checker``
 
 Target 4 measurement
 --------------------
@@ -316,6 +337,15 @@ Known limitations
 * The DFT-spread pair's quiesce is built only in builds with ``DFTS_EN`` set,
   and neither shipped build sets it, so it has not been simulated.
 * Paced jobs count through INPUT_CREDIT at the K = 8 cost, whatever their K.
+* In every aly_qr step, the cross sums and Gram entries of a column pair
+  load whenever the item is active, including pairs with a column beyond
+  the job's layer count. Their checks are compiled only with
+  ``ALY_CHECK_QR_PAIRS`` defined.
+* In the small build, the column buffer of aly_mmse's Gram stage loads all
+  eight antenna lanes of a column, four of them absent. The check is
+  compiled only with ``ALY_CHECK_MMSE_ANTENNAS`` defined.
+* The rotator of aly_qr and the stages of aly_mmse after the Gram products
+  have no isolation checks.
 
 Checker
 -------
@@ -333,3 +363,11 @@ busy low, so nothing is dispatched to it. It also asserts that engine 0 is
 always enabled, that ``pm_cfg_engines_active`` equals the number of enabled
 engines, that the load total equals the sum of the context counters and
 that no context counter underflows.
+
+The quiesce bound is also proved with SymbiYosys by k-induction (depth 8)
+on ``aly_pm_quiesce`` with two ``aly_pm_gate`` instances, as for the
+DFT-spread pair, with every input free. From ``dv/formal/pm_quiesce`` you
+run it with ``sby -f pm_quiesce.sby -d ../../../build/formal/pm_quiesce``.
+The harness adds four invariants that make the bound inductive. With the
+open request removed from the gate (a test copy), the proof fails in the
+base case at step 4.
