@@ -763,6 +763,25 @@ build has (0xFF for the large build, 0xDF for the small one).
        the engine's drain and is not bounded by the specification
      - 1 2
 
+The figures below were measured with ``dv/tb/top/run_tests.sh large
+pm_quiesce`` and ``dv/tb/top/run_tests.sh large perf_target1_k16_auto``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - quiesce or reopen of an idle engine, PM_CTRL write to the first read
+       with QUIESCE low and ENGINES at the new count
+     - 4 to 6 cycles, against the 6 that the bound allows from the port
+   * - reopen of engine 1 under traffic, the same
+     - 4 to 6 cycles
+   * - quiesce of a busy engine at K = 16 under traffic, the same
+     - 436 to 563 cycles, most of it the drain of the engine's last vectors
+   * - target 1 at K = 16 with ENGINE_MODE 0 (``perf_target1_k16_auto``, G = 2)
+     - 160,002 cycles against 166,500, against 157,971 with both engines
+       forced
+
 Planned once DFT-spread is built: a scaling test that runs one job twice,
 the second time with y, H and σ² scaled together by 2^10 (exponent fields
 shifted, NOISE_FLOOR scaled with them), and requires identical LLRs in both
@@ -1210,10 +1229,14 @@ copy of the repository whose table row names the new test, with
        busy term covers a job that waits for credit
    * - M10
      - ``dv/mutants/proofs/prove.sh M10``
-     - see below
+     - proved equivalent: eqy proves 140 of the 142 partitions of
+       ``aly_qr_update``, and the two that read the flag (``u3_first_q``,
+       ``u3_remain_en_q``) are equal from reset; the same miter from any
+       state fails
    * - M20
      - ``unit kb_gated 1``
-     - see below
+     - survived: a lone vector in any level keeps the engine's ``busy``
+       high, so the level's term is covered by the engine's other terms
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Prove from reset that named signals of a module equal those of its mutant.
 
-eqy proves partitions from any state, so a partition whose only difference
-is a reset value fails there. This script builds a miter of the module and
-its mutant in which only the named signals are compared, holds rst_n low in
-the first step, and runs SymbiYosys with abc pdr for an unbounded proof.
+eqy proves partitions from any state, so a partition that differs only in
+states that reset cannot reach fails there. This script builds a miter of
+the module and its mutant in which only the named signals are compared,
+holds rst_n low in the first step, and runs SymbiYosys with abc pdr for an
+unbounded proof. Constant x bits become zero in both copies alike.
 """
 import json
 import os
@@ -85,6 +86,7 @@ abc pdr
 read_rtlil miter.il
 read_verilog -formal wrapper.sv
 prep -top top
+setundef -zero
 async2sync
 dffunmap
 
