@@ -240,27 +240,33 @@ the test then fails with that reason, as it does when any unit is above
 40%. ``aly_idft`` is not part of the top level in this release, so its
 figure cannot be measured and the test fails for that reason alone.
 
-The target 4 figures were run with ``dv/tb/top/run_tests.sh large
-perf_target4``. Neither the engines' nor ``aly_qr``'s bound checker reports
-a count yet, so no unit is measured. Both runs checked all 1,677,312 LLR
-bytes of the four slots against the model.
+The target 4 figures below were measured with ``dv/tb/top/run_tests.sh
+large perf_target4``. Each run counts 666,251 cycles (seed 0) or 666,245
+cycles (seed 1) and checks all 1,677,312 LLR bytes of the four slots against
+the model. At one-third load the credited load (4 · 1,092 per symbol) stays
+below the reset HIGH threshold, so ENGINE_MODE 0 feeds one engine and the
+other stays gated. Both runs fail, because ``aly_idft`` is not measured.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - FLOP_BITS
      - seed 0 (G = 2)
      - seed 1 (G = 12)
      - limit
    * - K-best engines together
-     - not measured, no report
-     - not measured, no report
+     - 267,288
+     - 3.8%
+     - 3.8%
      - 40%
    * - ``aly_qr``
-     - not measured, no report
-     - not measured, no report
+     - 42,630
+     - 8.9%
+     - 2.2%
      - 40%
    * - ``aly_idft``
+     -
      - not measured, not in the top level
      - not measured, not in the top level
      - 40%
@@ -1224,9 +1230,14 @@ copy of the repository whose table row names the new test, with
      - killed: 3 of 9 jobs differ from the model by one LSB in 3 to 55 LLR
        bytes
    * - M04
-     - ``top small job_paced_credit 1``
+     - ``top small job_paced_credit 1``, ``dv/mutants/proofs/prove.sh M04``
      - survived: aly_rd's gate stays open in every credit gap, so another
-       busy term covers a job that waits for credit
+       busy term of aly_rd covers a job that waits for credit. eqy proves
+       1,641 of the 1,642 partitions of ``aly_rd_re``, and its ``busy``
+       differs from reset at step 2, so the mutant is not equivalent at
+       that scope. A proof at the scope of ``aly_rd`` did not finish,
+       because with the staging RAMs mapped to flops its miter could not be
+       turned into an AIG
    * - M10
      - ``dv/mutants/proofs/prove.sh M10``
      - proved equivalent: eqy proves 140 of the 142 partitions of

@@ -86,9 +86,9 @@ abc pdr
 read_rtlil miter.il
 read_verilog -formal wrapper.sv
 prep -top top
-setundef -zero
 async2sync
 dffunmap
+setundef -zero -undriven
 
 [files]
 miter.il
