@@ -20,7 +20,8 @@ sources are in ``dv/tb/top``.
      - clock, reset, cycle watchdog, AXI4-Lite master, AXI4 memory model
    * - ``tb_jobs.h``, ``tb_jobs.cpp``
      - job generator, memory image writer, software driver, input pacing
-   * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_perf_tests.cpp``
+   * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
+       ``tb_perf_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -45,7 +46,7 @@ For the large build the script runs
 
 .. code-block:: sh
 
-   verilator --cc --exe --build -j 2 --assert -DALY_ASSERT \
+   verilator --cc --exe --build -j 2 --assert -DALY_ASSERT -DALY_ACTIVITY \
      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
      -f rtl/large.f -f rtl/checkers.f --top-module aly_top --prefix Valy_top \
      -GNUM_LAYERS=4 -GNUM_ANTENNAS=8 -GNUM_ENGINES=2 -GKBEST_MAX=16 \
@@ -56,7 +57,8 @@ For the large build the script runs
      --Mdir build/top/large -o Valy_top \
      dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
      dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
-     dv/tb/top/tb_perf_tests.cpp dv/model/aly_model.cpp
+     dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
+     dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
 which sets the parameters 2, 4, 1, 8, 106 and 0 itself, so the script passes
@@ -744,7 +746,8 @@ build has (0xFF for the large build, 0xDF for the small one).
      - with ENABLE clear, INPUT_CREDIT alone sets the load (4 per credit).
        Four rounds of thresholds (reset values, LOW below HIGH, LOW above
        HIGH, LOW of 0 in ENGINE_MODE 1), each starting from zero credit
-       after an idle abort, step the load to just below LOW, to exactly
+       after an idle abort and with LOAD_HIGH carried over from the round
+       before, step the load to just below LOW, to exactly
        HIGH · 256 (no change), to 4 above it (set), and then move the
        thresholds around the load: LOW equal to the load (no change), LOW
        above it (clear), HIGH below it with LOW above (set). Each step is
