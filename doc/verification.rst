@@ -1227,11 +1227,12 @@ copy of the repository whose table row names the new test, with
    * - M18
      - ``top small pm_gates 1``
      - killed: PM_STATUS reads 0x00010000 in the first cycles after reset,
-       where every gate of the build (0x0DF) must be open
+       where every gate of the build (0x0DF) must be open. Killed both
+       before and after the load-driven engine count was added
    * - M09
      - ``top small job_linear_fine 1``
      - killed: 3 of 9 jobs differ from the model by one LSB in 3 to 55 LLR
-       bytes
+       bytes (first: job 0, codeword 0 byte 336, −35 expected, −36 seen)
    * - M04
      - ``top small job_paced_credit 1``, ``dv/mutants/proofs/prove.sh M04``
      - survived: aly_rd's gate stays open in every credit gap, so another
@@ -1249,8 +1250,11 @@ copy of the repository whose table row names the new test, with
        state fails
    * - M20
      - ``unit kb_gated 1``
-     - survived: a lone vector in any level keeps the engine's ``busy``
-       high, so the level's term is covered by the engine's other terms
+     - killed on the current engine: the level checker's assertion that
+       ``busy`` stays high while the level holds a vector fires in the
+       first vector. On the engine before its rewrite the mutant survived
+       this test, because a lone vector in any level kept the engine's
+       ``busy`` high through its other terms
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore
