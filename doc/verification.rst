@@ -20,7 +20,8 @@ sources are in ``dv/tb/top``.
      - clock, reset, cycle watchdog, AXI4-Lite master, AXI4 memory model
    * - ``tb_jobs.h``, ``tb_jobs.cpp``
      - job generator, memory image writer, software driver, input pacing
-   * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_perf_tests.cpp``
+   * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
+       ``tb_perf_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -45,7 +46,7 @@ For the large build the script runs
 
 .. code-block:: sh
 
-   verilator --cc --exe --build -j 2 --assert -DALY_ASSERT \
+   verilator --cc --exe --build -j 2 --assert -DALY_ASSERT -DALY_ACTIVITY \
      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
      -f rtl/large.f -f rtl/checkers.f --top-module aly_top --prefix Valy_top \
      -GNUM_LAYERS=4 -GNUM_ANTENNAS=8 -GNUM_ENGINES=2 -GKBEST_MAX=16 \
@@ -56,7 +57,8 @@ For the large build the script runs
      --Mdir build/top/large -o Valy_top \
      dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
      dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
-     dv/tb/top/tb_perf_tests.cpp dv/model/aly_model.cpp
+     dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
+     dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
 which sets the parameters 2, 4, 1, 8, 106 and 0 itself, so the script passes
@@ -240,27 +242,33 @@ the test then fails with that reason, as it does when any unit is above
 40%. ``aly_idft`` is not part of the top level in this release, so its
 figure cannot be measured and the test fails for that reason alone.
 
-The target 4 figures were run with ``dv/tb/top/run_tests.sh large
-perf_target4``. Neither the engines' nor ``aly_qr``'s bound checker reports
-a count yet, so no unit is measured. Both runs checked all 1,677,312 LLR
-bytes of the four slots against the model.
+The target 4 figures below were measured with ``dv/tb/top/run_tests.sh
+large perf_target4``. Each run counts 666,251 cycles (seed 0) or 666,245
+cycles (seed 1) and checks all 1,677,312 LLR bytes of the four slots against
+the model. At one-third load the credited load (4 · 1,092 per symbol) stays
+below the reset HIGH threshold, so ENGINE_MODE 0 feeds one engine and the
+other stays gated. Both runs fail, because ``aly_idft`` is not measured.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - FLOP_BITS
      - seed 0 (G = 2)
      - seed 1 (G = 12)
      - limit
    * - K-best engines together
-     - not measured, no report
-     - not measured, no report
+     - 267,288
+     - 3.8%
+     - 3.8%
      - 40%
    * - ``aly_qr``
-     - not measured, no report
-     - not measured, no report
+     - 42,630
+     - 8.9%
+     - 2.2%
      - 40%
    * - ``aly_idft``
+     -
      - not measured, not in the top level
      - not measured, not in the top level
      - 40%
@@ -1330,7 +1338,8 @@ build has (0xFF for the large build, 0xDF for the small one).
      - with ENABLE clear, INPUT_CREDIT alone sets the load (4 per credit).
        Four rounds of thresholds (reset values, LOW below HIGH, LOW above
        HIGH, LOW of 0 in ENGINE_MODE 1), each starting from zero credit
-       after an idle abort, step the load to just below LOW, to exactly
+       after an idle abort and with LOAD_HIGH carried over from the round
+       before, step the load to just below LOW, to exactly
        HIGH · 256 (no change), to 4 above it (set), and then move the
        thresholds around the load: LOW equal to the load (no change), LOW
        above it (clear), HIGH below it with LOW above (set). Each step is
@@ -1354,6 +1363,25 @@ build has (0xFF for the large build, 0xDF for the small one).
        the longest busy quiesce from the write to QUIESCE low, which includes
        the engine's drain and is not bounded by the specification
      - 1 2
+
+The figures below were measured with ``dv/tb/top/run_tests.sh large
+pm_quiesce`` and ``dv/tb/top/run_tests.sh large perf_target1_k16_auto``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - quiesce or reopen of an idle engine, PM_CTRL write to the first read
+       with QUIESCE low and ENGINES at the new count
+     - 4 to 6 cycles, against the 6 that the bound allows from the port
+   * - reopen of engine 1 under traffic, the same
+     - 4 to 6 cycles
+   * - quiesce of a busy engine at K = 16 under traffic, the same
+     - 436 to 563 cycles, most of it the drain of the engine's last vectors
+   * - target 1 at K = 16 with ENGINE_MODE 0 (``perf_target1_k16_auto``, G = 2)
+     - 160,002 cycles against 166,500, against 157,971 with both engines
+       forced
 
 Planned once DFT-spread is built: a scaling test that runs one job twice,
 the second time with y, H and σ² scaled together by 2^10 (exponent fields
@@ -2067,21 +2095,34 @@ copy of the repository whose table row names the new test, with
    * - M18
      - ``top small pm_gates 1``
      - killed: PM_STATUS reads 0x00010000 in the first cycles after reset,
-       where every gate of the build (0x0DF) must be open
+       where every gate of the build (0x0DF) must be open. Killed both
+       before and after the load-driven engine count was added
    * - M09
      - ``top small job_linear_fine 1``
      - killed: 3 of 9 jobs differ from the model by one LSB in 3 to 55 LLR
-       bytes
+       bytes (first: job 0, codeword 0 byte 336, −35 expected, −36 seen)
    * - M04
-     - ``top small job_paced_credit 1``
+     - ``top small job_paced_credit 1``, ``dv/mutants/proofs/prove.sh M04``
      - survived: aly_rd's gate stays open in every credit gap, so another
-       busy term covers a job that waits for credit
+       busy term of aly_rd covers a job that waits for credit. eqy proves
+       1,641 of the 1,642 partitions of ``aly_rd_re``, and its ``busy``
+       differs from reset at step 2, so the mutant is not equivalent at
+       that scope. A proof at the scope of ``aly_rd`` did not finish,
+       because with the staging RAMs mapped to flops its miter could not be
+       turned into an AIG
    * - M10
      - ``dv/mutants/proofs/prove.sh M10``
-     - see below
+     - proved equivalent: eqy proves 140 of the 142 partitions of
+       ``aly_qr_update``, and the two that read the flag (``u3_first_q``,
+       ``u3_remain_en_q``) are equal from reset; the same miter from any
+       state fails
    * - M20
      - ``unit kb_gated 1``
-     - see below
+     - killed on the current engine: the level checker's assertion that
+       ``busy`` stays high while the level holds a vector fires in the
+       first vector. On the engine before its rewrite the mutant survived
+       this test, because a lone vector in any level kept the engine's
+       ``busy`` high through its other terms
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore

@@ -29,6 +29,7 @@ kb    kb_tie        1 2
 kb    kb_mixed      1 2 3
 kb    kb_throughput 1
 kb    kb_reset      1 2
+kb    kb_gated      1 2
 idft  idft_sizes    1 2 3
 idft  idft_corners  1 2
 idft  idft_mixed    1 2
