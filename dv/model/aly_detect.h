@@ -51,24 +51,24 @@ struct Detection {
   std::array<std::array<int, 2>, 4> linear_decision{};
 };
 
+// Detect one RE or time sample. The linear estimate is needed only by
+// linear jobs and seeded K-best jobs; it may then not be null.
 template <typename T>
-Detection<T> detect(const DetectSettings& settings, const GroupState<T>& state,
-                    const Received<T>& received) {
+Detection<T> detect_estimated(const DetectSettings& settings, const GroupState<T>& state,
+                              const Received<T>& received, const Equalized<T>* equalized) {
   Detection<T> result;
 
   // linear demapper
   if (settings.linear) {
-    const Equalized<T> equalized = mmse_equalize<T>(state.mmse, received);
-    result.llr = lin_llrs<T>(state.mmse, equalized, settings.mods, settings.llr_scale);
-    result.linear_decision = lin_seed<T>(state.mmse, equalized, settings.mods);
+    result.llr = lin_llrs<T>(state.mmse, *equalized, settings.mods, settings.llr_scale);
+    result.linear_decision = lin_seed<T>(state.mmse, *equalized, settings.mods);
     return result;
   }
 
   // seed in tree order
   const Path* seed = nullptr;
   if (settings.seed) {
-    const Equalized<T> equalized = mmse_equalize<T>(state.mmse, received);
-    result.linear_decision = lin_seed<T>(state.mmse, equalized, settings.mods);
+    result.linear_decision = lin_seed<T>(state.mmse, *equalized, settings.mods);
     for (int i = 0; i < settings.layers; ++i) {
       const int level = level_of_position(settings.layers, i);
       result.seed[level] = result.linear_decision[state.qr.perm[i]][0];
@@ -86,6 +86,16 @@ Detection<T> detect(const DetectSettings& settings, const GroupState<T>& state,
   result.llr = list_llrs<T>(result.layout, result.list.entry, settings.llr_scale,
                             settings.llr_clip);
   return result;
+}
+
+// CP-OFDM: the estimate is the group's equalizer applied to the RE
+template <typename T>
+Detection<T> detect(const DetectSettings& settings, const GroupState<T>& state,
+                    const Received<T>& received) {
+  if (!settings.linear && !settings.seed)
+    return detect_estimated<T>(settings, state, received, nullptr);
+  const Equalized<T> equalized = mmse_equalize<T>(state.mmse, received);
+  return detect_estimated<T>(settings, state, received, &equalized);
 }
 
 }  // namespace aly_model

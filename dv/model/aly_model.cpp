@@ -3,9 +3,8 @@
 #include "aly_model.h"
 #include "aly_model_real.h"
 
-#include <stdexcept>
-
 #include "aly_detect.h"
+#include "aly_dfts.h"
 #include "aly_job.h"
 #include "aly_memory.h"
 #include "aly_norm.h"
@@ -32,6 +31,53 @@ DetectSettings detect_settings(const JobParams& job, const RegisterState& regist
   return settings;
 }
 
+// one channel group of a symbol, noise-normalized
+template <typename T>
+ChannelGroup<T> read_group(BeatReader& reader, const SymbolScale<T>& scale, uint32_t ch_block,
+                           int group_index, int layers, int antennas) {
+  const uint32_t record_bytes = 4u * antennas;
+  ChannelGroup<T> group;
+  group.antennas = antennas;
+  group.layers = layers;
+  for (int l = 0; l < layers; ++l)
+    for (int a = 0; a < antennas; ++a) {
+      int in_phase = 0;
+      int quadrature = 0;
+      reader.sample(ch_block + (group_index * layers + l) * record_bytes + 4 * a, in_phase,
+                    quadrature);
+      group.h_re[a][l] = normalize_component<T>(in_phase, scale.mant, scale.ch_shift);
+      group.h_im[a][l] = normalize_component<T>(quadrature, scale.mant, scale.ch_shift);
+    }
+  return group;
+}
+
+// one received RE, noise-normalized
+template <typename T>
+Received<T> read_received(BeatReader& reader, const SymbolScale<T>& scale, uint32_t re_block,
+                          int subcarrier, int antennas) {
+  const uint32_t record_bytes = 4u * antennas;
+  const uint32_t re_record = re_block + kHeaderBytes + subcarrier * record_bytes;
+  Received<T> received;
+  for (int a = 0; a < antennas; ++a) {
+    int in_phase = 0;
+    int quadrature = 0;
+    reader.sample(re_record + 4 * a, in_phase, quadrature);
+    received.y_re[a] = normalize_component<T>(in_phase, scale.mant, scale.re_shift);
+    received.y_im[a] = normalize_component<T>(quadrature, scale.mant, scale.re_shift);
+  }
+  return received;
+}
+
+// LLRs of one RE or time sample to the codeword streams
+template <typename T>
+void append_llrs(const JobParams& job, const DetectSettings& settings,
+                 const Detection<T>& detection, std::array<std::vector<T>, 2>& streams) {
+  for (int l = 0; l < job.layers; ++l) {
+    auto& stream = streams[codeword_of_layer(job, l)];
+    for (int b = 0; b < mod_bits(settings.mods[l]); ++b) stream.push_back(detection.llr[l][b]);
+  }
+}
+
 // Detect every RE of a valid job and append its LLRs to the codeword
 // streams. Returns whether a beat read had an error response.
 template <typename T>
@@ -39,14 +85,10 @@ bool detect_job(const BuildConfig& build, const RegisterState& registers,
                 const JobParams& job, const MemoryRead& memory,
                 const BeatError& beat_error,
                 std::array<std::vector<T>, 2>& streams) {
-  if (job.mode_dfts)
-    throw std::runtime_error("DFT-spread detection is not modelled");
-
   const DetectSettings settings = detect_settings(job, registers);
   const int antennas = build.antennas;
   const int subcarriers = 12 * job.prb;
   const int granularity = gran_size(job.gran_code);
-  const uint32_t record_bytes = 4u * antennas;
   BeatReader reader(memory, beat_error);
 
   for (int symbol = 0; symbol < job.symbols; ++symbol) {
@@ -58,44 +100,32 @@ bool detect_job(const BuildConfig& build, const RegisterState& registers,
     const SymbolScale<T> scale =
         symbol_scale<T>(header, registers.noise_floor_mant, registers.noise_floor_exp);
 
+    // DFT-spread: the whole symbol, then its time samples in order
+    if (job.mode_dfts) {
+      DftsInput<T> input;
+      input.granularity = granularity;
+      for (int g = 0; g < subcarriers / granularity; ++g)
+        input.groups.push_back(read_group<T>(reader, scale, ch_block, g, job.layers, antennas));
+      for (int k = 0; k < subcarriers; ++k)
+        input.received.push_back(read_received<T>(reader, scale, re_block, k, antennas));
+      dfts_detect_symbol<T>(settings, input,
+                            [&](int, const WhiteSample<T>&, const Detection<T>& detection) {
+                              append_llrs<T>(job, settings, detection, streams);
+                            });
+      continue;
+    }
+
     GroupState<T> state;
     for (int k = 0; k < subcarriers; ++k) {
       // channel group at its first subcarrier
-      if (k % granularity == 0) {
-        const int group_index = k / granularity;
-        ChannelGroup<T> group;
-        group.antennas = antennas;
-        group.layers = job.layers;
-        for (int l = 0; l < job.layers; ++l)
-          for (int a = 0; a < antennas; ++a) {
-            int in_phase = 0;
-            int quadrature = 0;
-            reader.sample(ch_block + (group_index * job.layers + l) * record_bytes + 4 * a,
-                          in_phase, quadrature);
-            group.h_re[a][l] = normalize_component<T>(in_phase, scale.mant, scale.ch_shift);
-            group.h_im[a][l] = normalize_component<T>(quadrature, scale.mant, scale.ch_shift);
-          }
-        state = prepare_group<T>(settings, group);
-      }
+      if (k % granularity == 0)
+        state = prepare_group<T>(
+            settings,
+            read_group<T>(reader, scale, ch_block, k / granularity, job.layers, antennas));
 
-      // received RE
-      Received<T> received;
-      const uint32_t re_record = re_block + kHeaderBytes + k * record_bytes;
-      for (int a = 0; a < antennas; ++a) {
-        int in_phase = 0;
-        int quadrature = 0;
-        reader.sample(re_record + 4 * a, in_phase, quadrature);
-        received.y_re[a] = normalize_component<T>(in_phase, scale.mant, scale.re_shift);
-        received.y_im[a] = normalize_component<T>(quadrature, scale.mant, scale.re_shift);
-      }
-
-      // LLRs to the codeword streams
-      const Detection<T> detection = detect<T>(settings, state, received);
-      for (int l = 0; l < job.layers; ++l) {
-        auto& stream = streams[codeword_of_layer(job, l)];
-        for (int b = 0; b < mod_bits(settings.mods[l]); ++b)
-          stream.push_back(detection.llr[l][b]);
-      }
+      // received RE and its LLRs
+      const Received<T> received = read_received<T>(reader, scale, re_block, k, antennas);
+      append_llrs<T>(job, settings, detect<T>(settings, state, received), streams);
     }
   }
   return reader.read_error();

@@ -46,4 +46,4 @@ verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
   --Mdir "$out" -o Valy_top \
   dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
   dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
-  dv/tb/top/tb_perf_tests.cpp $model
+  dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_dfts_tests.cpp $model

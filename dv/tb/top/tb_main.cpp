@@ -42,6 +42,16 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"perf_target1_k16", tb::test_perf_target1_k16},
       {"perf_target2", tb::test_perf_target2},
       {"perf_target2_dfts", tb::test_perf_target2_dfts},
+      {"dfts_lte_two_codewords", tb::test_dfts_lte_two_codewords},
+      {"dfts_nr_256qam", tb::test_dfts_nr_256qam},
+      {"dfts_sizes", tb::test_dfts_sizes},
+      {"dfts_prb_extremes", tb::test_dfts_prb_extremes},
+      {"dfts_corners", tb::test_dfts_corners},
+      {"dfts_scaling", tb::test_dfts_scaling},
+      {"dfts_abort", tb::test_dfts_abort},
+      {"dfts_reset_traffic", tb::test_dfts_reset_traffic},
+      {"dfts_mixed_traffic", tb::test_dfts_mixed_traffic},
+      {"dfts_perf_target2", tb::test_dfts_perf_target2},
   };
   return table;
 }

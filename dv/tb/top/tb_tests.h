@@ -40,6 +40,17 @@ void test_perf_target1_k16(Tb& tb);
 void test_perf_target2(Tb& tb);
 void test_perf_target2_dfts(Tb& tb);
 
+void test_dfts_lte_two_codewords(Tb& tb);
+void test_dfts_nr_256qam(Tb& tb);
+void test_dfts_sizes(Tb& tb);
+void test_dfts_prb_extremes(Tb& tb);
+void test_dfts_corners(Tb& tb);
+void test_dfts_scaling(Tb& tb);
+void test_dfts_abort(Tb& tb);
+void test_dfts_reset_traffic(Tb& tb);
+void test_dfts_mixed_traffic(Tb& tb);
+void test_dfts_perf_target2(Tb& tb);
+
 }  // namespace tb
 
 #endif
