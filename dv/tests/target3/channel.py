@@ -107,13 +107,14 @@ def interleave(real, imag):
 class Drops:
     """Channels, bits and noise of one batch, reused at every SNR"""
 
-    def __init__(self, profile, modulation, prb, symbols, seed, estimate="average"):
+    def __init__(self, profile, modulation, prb, symbols, seed, estimate="average", dfts=False):
         rng = np.random.default_rng(seed)
         subcarriers = 12 * prb
         qm = int(np.log2(modulation))
         self.modulation = modulation
         self.prb = prb
         self.symbols = symbols
+        self.dfts = dfts
         self.channel = frequency_response(profile, subcarriers, symbols, rng) / np.sqrt(LAYERS)
         self.bits = rng.integers(0, 2, size=(symbols, subcarriers, LAYERS, qm), dtype=np.uint8)
         shape = (symbols, subcarriers, ANTENNAS)
@@ -138,6 +139,11 @@ class Drops:
 
         # form received samples at unit power per antenna
         symbols_tx = qam_points(self.modulation, self.bits)
+
+        # spread DFT-spread symbols over the allocation with a unitary DFT, so
+        # that the detector's inverse transform of sign +j returns them in time order
+        if self.dfts:
+            symbols_tx = np.fft.fft(symbols_tx, axis=1) / np.sqrt(subcarriers)
         received = np.einsum("skrl,skl->skr", self.channel, symbols_tx)
         received += np.sqrt(noise_variance) * self.noise
 
@@ -159,9 +165,10 @@ class Drops:
         # set the floor to 1e-3 of the mean received power per antenna
         floor_mant, floor_exp = mantissa_exponent(1e-3 * (1.0 + noise_variance))
 
-        # set SEED, G = 2 and one codeword
+        # set the mode, SEED, G = 2 and one codeword
         word0 = (
-            (1 << 2)
+            int(self.dfts)
+            | (1 << 2)
             | (LAYERS << 8)
             | (KBEST_CODES[kbest] << 12)
             | (0 << 14)
