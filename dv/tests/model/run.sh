@@ -44,6 +44,8 @@ compile test_job "$root/dv/tests/model/test_job.cpp" "$root/dv/model/aly_model.c
 compile test_idft "$root/dv/tests/model/test_idft.cpp" && run test_idft "$build/test_idft"
 compile idft_cli "$root/dv/tests/model/idft_cli.cpp" &&
   run check_idft python3 "$root/dv/tests/model/check_idft.py" "$build/idft_cli" "$build/idft"
+compile test_dfts "$root/dv/tests/model/test_dfts.cpp" "$root/dv/model/aly_model.cpp" &&
+  run test_dfts "$build/test_dfts"
 compile aly_model_cli "$root/dv/model/aly_model_cli.cpp" "$root/dv/model/aly_model.cpp" &&
   run check_cli python3 "$root/dv/tests/model/check_cli.py" "$build/aly_model_cli" "$build/cli"
 compile aly_qam_table "$root/dv/tests/qam/aly_qam_table.cpp" &&
