@@ -41,7 +41,7 @@ WAVEFORM_NAMES = {"cp": "CP-OFDM", "dfts": "DFT-s"}
 # SNR in dB near BER 1e-2 per case, for each kind of channel estimate
 CENTRES = {
     "average": [19.5, 20.0, 20.5, 25.5, 26.5, 30.0, 20.0, 20.5, 21.5, 26.0, 27.5, 30.0],
-    "exact": [19.5, 19.5, 19.5, 25.5, 25.5, 25.5, 20.0, 21.0, 22.0, 26.0, 27.0, 28.0],
+    "exact": [19.5, 19.5, 19.5, 25.5, 25.5, 25.5, 20.0, 20.5, 20.5, 26.0, 26.5, 26.5],
 }
 
 MODES = {
