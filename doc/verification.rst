@@ -573,11 +573,104 @@ covers.
      - target 2 for DFT-spread, and both slots against the model
      - R2, R4, R9
 
-Planned once DFT-spread is built: a scaling test that runs one job twice,
-the second time with y, H and σ² scaled together by 2^10 (exponent fields
-shifted, NOISE_FLOOR scaled with them), and requires identical LLRs in both
-modes (C3), and a mixed-traffic run that reports the wait of a CP-OFDM
-symbol queued behind a DFT-spread symbol (R16).
+DFT-spread tests
+~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tb/top/tb_dfts_tests.cpp`` run on the large build. Each
+first reads BUILD and fails at once, with the BUILD value in its message,
+unless DFTS_EN is set. Both builds report DFTS_EN as 0 today, so every one
+of them fails at that first check and is a known failure until the
+DFT-spread path is integrated. Beyond it, every job is compared byte for
+byte and record for record with ``run_job``, and the cycle budget
+(``+budget=``) ends any run that hangs.
+
+The tests write their own memory images. A DFT-spread job sends random QAM
+symbols in time, spreads them with the unitary DFT over the allocation and
+passes them through a four-tap channel that is evaluated at each group's
+first subcarrier, plus noise at 3 to 25 dB. A seed of its own draws each
+job's content, so one job can be written again at another scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - seeds
+     - review
+   * - ``dfts_lte_two_codewords``
+     - LTE-A 4 layers × 1,200 subcarriers, two codewords at 16/64-QAM,
+       64/256-QAM and 256-QAM/QPSK, K = 4, 8 and 16, 2 symbols each, both
+       engines
+     - 1 2
+     - R15
+   * - ``dfts_nr_256qam``
+     - NR 1 layer × 3,240 subcarriers at 256-QAM, 2 symbols, with and
+       without LINEAR, at 18 to 32 dB
+     - 1 2
+     - R4
+   * - ``dfts_sizes``
+     - every third of the 53 DFT-spread sizes per seed, so seeds 1 to 3
+       cover them all; layers 1 to 4 within LAYERS · M ≤ 4,800, every
+       modulation, K = 4, 8 and 16, seed on and off, linear jobs, two
+       codewords, shared channel blocks
+     - 1 2 3
+     -
+   * - ``dfts_prb_extremes``
+     - one-PRB jobs of 1 to 4 layers beside 1 × 270 and 4 × 100 PRB jobs,
+       all behind one doorbell
+     - 1 2
+     - R4
+   * - ``dfts_corners``
+     - two identical channel columns (2 and 4 layers); a flat channel at
+       40 dB with K = 4 and 256-QAM, where at least a quarter of the
+       model's LLRs must be ±LLR_CLIP (set to 77), so that all survivors
+       share those bits; zero noise mantissa with 30% of the samples at
+       full scale, K-best and linear
+     - 1 2
+     - R13
+   * - ``dfts_scaling``
+     - one job per mode and layer count (1 and 4) written at 2^0, 2^−3, 2^2
+       and 2^5 (RE_EXP and CH_EXP shifted by the power, NOISE_EXP by twice
+       it, NOISE_FLOOR far below every noise variance); every scaled job's
+       LLR bytes must equal those of its unscaled twin, in both modes
+     - 1
+     - C3
+   * - ``dfts_abort``
+     - three rounds of a 4 × 600 or 1 × 3,240 DFT-spread job with jobs of
+       both modes behind it, aborted once 10% to 90% of a symbol's records
+       have been read: ABORTED records and prefixes, dropped jobs without
+       writes, ABORT_DONE; then a DFT-spread and a CP-OFDM job checked
+       against the model
+     - 1 2
+     - R8
+   * - ``dfts_reset_traffic``
+     - reset while 10% to 90% of the first symbol of a 4 × 1,200 or
+       1 × 3,240 job has been read, registers back at reset, no write to
+       old buffers, then DFT-spread and CP-OFDM jobs checked
+     - 1 2
+     - R10
+   * - ``dfts_mixed_traffic``
+     - an NR CP-OFDM symbol (4 × 3,276, 256-QAM, G = 2 or 12 by seed) paced
+       at air rate, once alone and once directly behind an LTE-A DFT-spread
+       symbol (4 × 1,200, 64-QAM); prints both latencies and their
+       difference, the wait that R16 describes, and fails only on a
+       mismatch
+     - 0 1
+     - R16
+   * - ``dfts_perf_target2``
+     - target 2 in DFT-spread mode: one paced LTE-A subframe of 4 × 1,200
+       at 64-QAM (even seed) or one NR slot of 1 × 3,240 at 256-QAM (odd
+       seed), 12 data symbols, both engines at K = 8, 10% wait states,
+       RE beats accepted within 128 beats of their arrival; fails if the
+       B response of any symbol's last LLR byte comes more than 20,000
+       cycles after the air arrival of its last RE
+     - 0 1
+     - R2, R4, R9
+
+``job_dfts``, ``job_abort_dfts`` and ``perf_target2_dfts`` cover parts of
+the same ground with the common job generator. ``perf_target2_dfts``
+reports its figure without failing on it, while ``dfts_perf_target2``
+fails when the bound is missed.
 
 Reference model
 ---------------
@@ -585,9 +678,9 @@ Reference model
 The reference model in ``dv/model`` computes, for one job, the LLR byte
 streams and the completion record that the block must write. It is written
 from ``interface.rst``, ``numerics.rst`` and the unit sections under
-``doc/units``, never from the RTL. It covers CP-OFDM jobs of every detector
-(K-best with and without seed, linear, single layer) on both builds, and
-every INVALID job. Every stage is a template on its number type. With
+``doc/units``, never from the RTL. It covers CP-OFDM and DFT-spread jobs of
+every detector (K-best with and without seed, linear, single layer) on both
+builds, and every INVALID job. Every stage is a template on its number type. With
 ``int64_t`` it is bit-true, with every rounding, saturation and width of the
 specification. With ``double`` the same code runs with rounding and
 saturation removed, and is the double-precision model of target 3.
@@ -613,6 +706,12 @@ saturation removed, and is the double-precision model of target 3.
      - sorted QR and rotation, MMSE weights and equalizer, seed slicing and linear LLRs
    * - ``aly_detect.h``
      - one RE through the chain of its job's detector
+   * - ``aly_idft.h``
+     - the block floating-point inverse DFT of one layer
+   * - ``aly_white.h``
+     - group inverses, their mean, Σ_w and its factorization, the whitened channel, sample scaling and whitening, bias and gain
+   * - ``aly_dfts.h``
+     - one DFT-spread symbol: equalization, inverse DFT, whitening, detection of every time sample
    * - ``aly_job.h``, ``aly_memory.h``, ``aly_model.cpp``
      - descriptor fields and validation, beat reads with error zeroing, the job loop, codeword streams and record
    * - ``aly_model_real.h``
@@ -673,6 +772,7 @@ Build outputs go to ``build/model``. The QAM check needs py3gpp 0.6.0.
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_maxlog dv/tests/model/test_maxlog.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_units dv/tests/model/test_units.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tests/model -o build/model/test_job dv/tests/model/test_job.cpp dv/model/aly_model.cpp
+   g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tests/model -o build/model/test_dfts dv/tests/model/test_dfts.cpp dv/model/aly_model.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/aly_qam_table dv/tests/qam/aly_qam_table.cpp
    pip install py3gpp==0.6.0
    python3 dv/tests/qam/check_qam.py build/model/aly_qam_table
@@ -735,16 +835,79 @@ that does not build, or a missing tool or package, as a failure.
        in every seeded list, every LLR sign against the best entry, the best
        entry against the linear decision on orthogonal channels, and
        bit-true against double precision
+   * - ``test_dfts``
+     - a known answer in both modes: with layer l alone on antenna l at gain
+       g_l, no noise on the samples and a noise variance of one in the
+       header, every QPSK LLR is ±2 g_l², checked within 1% in double
+       precision and within 2 in the bit-true model for 1 to 4 layers,
+       K-best (K = 16, with and without seed) and linear, M = 12, 60 and
+       300; bit-true against double precision on 24 random DFT-spread jobs
+       of 1 to 270 PRB; y, H and σ² scaled together by 2^−4, 2^−1, 2^3 and
+       2^6 give identical bit-true LLRs, and double LLRs within 10^−9, in
+       both modes (C3); the seed rule (below)
    * - ``check_cli.py``
      - job files written from Python through ``aly_model_cli``: record
        fields, stream lengths, LLR signs, a beat error and an INVALID job
 
-Not modelled yet
+The seed rule is checked as follows. With seeding on, every final list
+must hold the linear decision, which ``test_dfts`` slices itself from the
+estimate and bias that ``aly_lin`` receives (x̂_l/μ_l in CP-OFDM, x̂_l/Φ_ll
+in DFT-spread), to the nearest point with ties to the smaller and clamped
+to the constellation. It runs in both modes and both precisions, on random
+vectors and on three corner cases, with K of 4, 8 and 16 and mixed
+modulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - CP-OFDM vectors
+     - DFT-spread time samples
+     - missing
+   * - random channel and noise
+     - 3,000
+     - 3,480
+     - 0
+   * - two identical channel columns
+     - 1,000
+     - 1,392
+     - 0
+   * - K = 4, 256-QAM, strong diagonal channel, so that all K survivors
+       share a bit (every list is checked to reach this)
+     - 1,000
+     - 1,392
+     - 0
+   * - zero noise variance, every channel and sample component saturated
+     - 1,000
+     - 1,392
+     - 0
+
+Each count holds for the bit-true and for the double-precision model, and
+every LLR sign agrees with the best entry in all of them. The check fails
+when the seed path is removed from the list on a copy of the model (every
+random and corner row then misses between 238 and 1,288 decisions).
+
+DFT-spread model
 ~~~~~~~~~~~~~~~~
 
-DFT-spread jobs are not modelled, because no section gives the bit-true
-arithmetic of ``aly_idft`` and ``aly_white``. ``run_job`` throws for a
-valid DFT-spread job, so a testbench that asks for one fails.
+A DFT-spread job is modelled one symbol at a time, along the path of
+``microarchitecture.rst``. Every subcarrier is equalized with the MMSE
+weights of its group as in CP-OFDM, and the group inverses G^−1 of the
+symbol are summed. ``idft_layer`` transforms the M estimates of each layer
+to time mantissas and a block exponent. ``white_solve`` then forms D, Φ,
+Σ_w, its factor and the whitened channel once per symbol, and
+``white_apply`` scales and whitens every time sample. Each sample is then
+detected as a CP-OFDM RE whose group serves the whole symbol: the whitened
+channel is decomposed once, and every whitened sample is rotated and
+searched. The scaled estimate, with bias Φ_ll and gain 1/D_ll, feeds the
+seed and the linear LLRs. Linear and single-layer jobs skip the
+factorization. The LLRs of a symbol leave in time order, t = 0 to M − 1,
+and are split into codewords as in CP-OFDM.
+
+In double precision the loading of 2^−24 and the pivot clamp are kept, as
+``numerics.rst`` requires, and so is the floor at zero on the diagonal of
+Σ_w. The upper limits of 2^24 on γ_ll and D_ll are treated as format
+saturations and dropped, like every other saturation.
 
 Fixed-point loss
 ----------------
@@ -752,7 +915,7 @@ Fixed-point loss
 The bit-true model must lose at most 0.3 dB against the double-precision
 model (``run_job_real``) at an uncoded bit error rate of 10^−2, with 4
 layers and 8 receive antennas, for 64-QAM and 256-QAM, at low, medium and
-high delay spread. The measurement runs both models on exactly the same
+high delay spread, in CP-OFDM and in DFT-spread mode. The measurement runs both models on exactly the same
 memory images, takes the sign of every LLR as the hard decision, and counts
 bit errors against the transmitted bits. The sources are in
 ``dv/tests/target3``.
@@ -826,6 +989,15 @@ against 0.3 at low delay spread. With
 ``--estimate exact`` the true channel is instead held at the first
 subcarrier's value over each group, and the estimate equals it.
 
+DFT-spread cases use the same channels, estimates, SNR and job settings
+with MODE set. Each DFT-spread job covers 32 PRBs (M = 384, an LTE-A PUSCH
+allocation) and 14 symbols, so a batch is one job of 5,376 time samples,
+the same count as a CP-OFDM batch. The data symbols of each layer and
+symbol are sent in time and spread over the allocation by the unitary DFT
+X_k = M^−1/2 Σ_t x_t e^(−j2πkt/M) before the channel. The detector's
+inverse transform then returns them in time order, which is also the order
+of their bits in the LLR stream.
+
 Samples are rounded to 16-bit I and Q with one exponent per symbol for the
 REs and one for the channel, each the smallest that fits the largest
 component. The noise variance is written as a 16-bit mantissa between
@@ -841,8 +1013,8 @@ error in either precision, because it gives the decoder no decision. The
 sweep has nine points 0.5 dB apart around a centre fixed per case. The SNR
 at 10^−2 is interpolated linearly in log10(BER) between the two points that
 bracket it, separately for each precision, and the loss is
-SNR_fixed − SNR_double. Job j of batch b of case c (0 to 5, in the order of
-the result tables) uses seed 100000 (c + 1) + 100 b + j for NumPy's
+SNR_fixed − SNR_double. Job j of batch b of case c (0 to 5 for CP-OFDM and
+6 to 11 for DFT-spread, in the order of the result tables) uses seed 100000 (c + 1) + 100 b + j for NumPy's
 ``default_rng``.
 
 Running
@@ -850,18 +1022,21 @@ Running
 
 .. code-block:: sh
 
-   dv/tests/target3/run.py                 # quick, 6 batches, 7 points, one to two minutes
-   dv/tests/target3/run.py --mode full     # 16 batches, 9 points, three to five minutes
+   dv/tests/target3/run.py                                  # quick, both modes, 6 batches, 7 points
+   dv/tests/target3/run.py --mode full --waveform cp        # 16 batches, 9 points, three to five minutes
+   dv/tests/target3/run.py --mode full --waveform dfts      # 16 batches, 9 points, about ten minutes
    dv/tests/target3/run.py --mode full --kbest 16 --estimate exact
 
 The runner builds ``build/target3/fxp_loss`` with g++ unless you pass
 ``--no-build``, runs at most three processes, prints each batch as it
 finishes, then the BER of every point and the loss of every case. It ends
-with ``N passed, M failed`` over the six cases and exits non-zero if a loss
+with ``N passed, M failed`` over the cases run (six per mode, both modes
+unless ``--waveform`` selects one) and exits non-zero if a loss
 is above 0.3 dB, a curve does not cross 10^−2 within its sweep, the driver
 does not build or a job fails. ``--llr-scale`` and ``--prb`` change the
-descriptor's LLR_SCALE and the allocation of each job (the batch stays at
-32 PRBs). The quick mode suits a regression. The figures below come from
+descriptor's LLR_SCALE and the allocation of each CP-OFDM job (the batch
+stays at 32 PRBs), and ``--dfts-prb`` the allocation of each DFT-spread job,
+which must be a DFT-spread size. The quick mode suits a regression. The figures below come from
 the full mode.
 
 Results
@@ -869,8 +1044,10 @@ Results
 
 Every full-mode point holds 2,064,384 bits for 64-QAM and 2,752,512 bits
 for 256-QAM, so about 20,000 and 27,000 errors per precision near
-10^−2. The figures below were measured with
-``dv/tests/target3/run.py --mode full``.
+10^−2. The CP-OFDM figures below were measured with
+``dv/tests/target3/run.py --mode full`` before the DFT-spread cases were
+added. The CP-OFDM cases keep their seeds, and the model gives the same
+error counts as before on CP-OFDM job files.
 
 .. list-table::
    :header-rows: 1
@@ -958,9 +1135,62 @@ curve is flat. Its loss in dB is therefore the least well conditioned of
 the six. With the exact estimate the same case crosses at 25.6 dB on a
 steep curve and loses 0.053 dB.
 
-DFT-spread jobs are not measured, because the model does not cover them
-(see "Not modelled yet"). The figures hold for the bit-true model, to which
-the top-level testbench holds the RTL byte for byte.
+The DFT-spread figures below were measured with
+``dv/tests/target3/run.py --mode full --waveform dfts``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - delay spread
+     - SNR double (dB)
+     - SNR fixed (dB)
+     - loss (dB)
+     - result
+   * - 64-QAM
+     - low
+     - 20.16
+     - 20.20
+     - 0.045
+     - pass
+   * - 64-QAM
+     - medium
+     - 20.90
+     - 20.96
+     - 0.052
+     - pass
+   * - 64-QAM
+     - high
+     - 21.51
+     - 21.55
+     - 0.041
+     - pass
+   * - 256-QAM
+     - low
+     - 26.00
+     - 26.04
+     - 0.046
+     - pass
+   * - 256-QAM
+     - medium
+     - 27.43
+     - 27.48
+     - 0.049
+     - pass
+   * - 256-QAM
+     - high
+     - 29.96
+     - 29.99
+     - 0.027
+     - pass
+
+Every DFT-spread case meets the 0.3 dB limit as well. As in CP-OFDM, the 256-QAM case
+at high delay spread crosses 10^−2 near 30 dB, where NOISE_FLOOR takes
+over, and is the least well conditioned.
+
+The figures hold for the bit-true model. The top-level testbench holds the
+RTL to that model byte for byte in CP-OFDM. The DFT-spread path is not yet
+integrated in the RTL, so the DFT-spread figures hold for the model only.
 
 Mutants
 -------
