@@ -197,6 +197,177 @@ static void check_scaling(std::mt19937_64& random) {
     }
 }
 
+// ---------------------------------------------------------------- whitening
+
+using Cmatrix = std::vector<std::vector<std::complex<double>>>;
+
+static Cmatrix zeros(int rows, int columns) {
+  return Cmatrix(rows, std::vector<std::complex<double>>(columns));
+}
+
+static Cmatrix multiply(const Cmatrix& a, const Cmatrix& b) {
+  Cmatrix c = zeros(int(a.size()), int(b[0].size()));
+  for (size_t i = 0; i < a.size(); ++i)
+    for (size_t j = 0; j < b[0].size(); ++j)
+      for (size_t k = 0; k < b.size(); ++k) c[i][j] += a[i][k] * b[k][j];
+  return c;
+}
+
+static Cmatrix adjoint(const Cmatrix& a) {
+  Cmatrix c = zeros(int(a[0].size()), int(a.size()));
+  for (size_t i = 0; i < a.size(); ++i)
+    for (size_t j = 0; j < a[0].size(); ++j) c[j][i] = std::conj(a[i][j]);
+  return c;
+}
+
+// inverse by Gauss-Jordan elimination with partial pivoting
+static Cmatrix inverse(Cmatrix a) {
+  const int n = int(a.size());
+  Cmatrix b = zeros(n, n);
+  for (int i = 0; i < n; ++i) b[i][i] = 1.0;
+  for (int c = 0; c < n; ++c) {
+    int pivot = c;
+    for (int r = c + 1; r < n; ++r)
+      if (std::abs(a[r][c]) > std::abs(a[pivot][c])) pivot = r;
+    std::swap(a[c], a[pivot]);
+    std::swap(b[c], b[pivot]);
+    const std::complex<double> scale = 1.0 / a[c][c];
+    for (int j = 0; j < n; ++j) {
+      a[c][j] *= scale;
+      b[c][j] *= scale;
+    }
+    for (int r = 0; r < n; ++r) {
+      if (r == c) continue;
+      const std::complex<double> factor = a[r][c];
+      for (int j = 0; j < n; ++j) {
+        a[r][j] -= factor * a[c][j];
+        b[r][j] -= factor * b[c][j];
+      }
+    }
+  }
+  return b;
+}
+
+static double relative_difference(const Cmatrix& a, const Cmatrix& b) {
+  double difference = 0.0;
+  double norm = 0.0;
+  for (size_t i = 0; i < a.size(); ++i)
+    for (size_t j = 0; j < a[0].size(); ++j) {
+      difference += std::norm(a[i][j] - b[i][j]);
+      norm += std::norm(b[i][j]);
+    }
+  return std::sqrt(difference / std::max(norm, 1e-300));
+}
+
+// The double-precision whitening against a direct computation with its own
+// matrix inverse: D as the mean of the inverted Gram matrices, Hw^H Hw
+// against Phi Sigma^-1 Phi, Hw^H w against Phi Sigma^-1 xs, xs against a
+// direct inverse DFT of the estimates, and bias and gain against Phi_ll and
+// 1/D_ll.
+static void check_whitening(std::mt19937_64& random) {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  double worst[5] = {0, 0, 0, 0, 0};
+  for (int n = 0; n < 30; ++n) {
+    DetectSettings settings;
+    settings.layers = 2 + n % 3;
+    settings.k = 8;
+    settings.seed = true;
+    for (int l = 0; l < settings.layers; ++l) settings.mods[l] = n % 4;
+    const int layers = settings.layers;
+    const int m = 12 * (1 + n % 5);
+    DftsInput<double> input;
+    input.granularity = gran_size(n % 4);
+    for (int g = 0; g < m / input.granularity; ++g) {
+      ChannelGroup<double> group;
+      group.layers = layers;
+      for (int a = 0; a < 8; ++a)
+        for (int l = 0; l < layers; ++l) {
+          group.h_re[a][l] = std::round(gauss(random) * 512.0 * (1 + n % 4));
+          group.h_im[a][l] = std::round(gauss(random) * 512.0 * (1 + n % 4));
+        }
+      input.groups.push_back(group);
+    }
+    for (int k = 0; k < m; ++k) {
+      Received<double> received;
+      for (int a = 0; a < 8; ++a) {
+        received.y_re[a] = std::round(gauss(random) * 2048.0);
+        received.y_im[a] = std::round(gauss(random) * 2048.0);
+      }
+      input.received.push_back(received);
+    }
+    std::vector<WhiteSample<double>> samples;
+    const DftsSymbol<double> symbol = dfts_detect_symbol<double>(
+        settings, input,
+        [&](const DftsSymbol<double>&, int, const WhiteSample<double>& sample,
+            const Detection<double>&) { samples.push_back(sample); });
+    const WhiteSolution<double>& solution = symbol.solution;
+
+    // D, Phi and Sigma_w from the channel alone
+    Cmatrix d = zeros(layers, layers);
+    for (const auto& group : input.groups) {
+      Cmatrix h = zeros(8, layers);
+      for (int a = 0; a < 8; ++a)
+        for (int l = 0; l < layers; ++l)
+          h[a][l] = std::complex<double>(group.h_re[a][l], group.h_im[a][l]) / 512.0;
+      Cmatrix gram = multiply(adjoint(h), h);
+      for (int l = 0; l < layers; ++l) gram[l][l] += 1.0;
+      const Cmatrix g_inverse = inverse(gram);
+      for (int i = 0; i < layers; ++i)
+        for (int j = 0; j < layers; ++j) d[i][j] += g_inverse[i][j] / double(input.groups.size());
+    }
+    Cmatrix phi = zeros(layers, layers);
+    Cmatrix model_d = zeros(layers, layers);
+    for (int i = 0; i < layers; ++i)
+      for (int j = 0; j < layers; ++j) {
+        phi[i][j] = (i == j ? 1.0 : 0.0) - d[i][j];
+        model_d[i][j] = std::complex<double>(solution.d_re[i][j], solution.d_im[i][j]) / 16777216.0;
+      }
+    Cmatrix sigma = multiply(d, d);
+    for (int i = 0; i < layers; ++i)
+      for (int j = 0; j < layers; ++j)
+        sigma[i][j] = d[i][j] - sigma[i][j] + (i == j ? std::ldexp(1.0, -24) : 0.0);
+    const Cmatrix sigma_inverse = inverse(sigma);
+    const Cmatrix expected_gram = multiply(multiply(phi, sigma_inverse), phi);
+    Cmatrix hw = zeros(layers, layers);
+    for (int a = 0; a < layers; ++a)
+      for (int l = 0; l < layers; ++l)
+        hw[a][l] = std::complex<double>(solution.channel.h_re[a][l], solution.channel.h_im[a][l]) /
+                   512.0;
+    worst[0] = std::max(worst[0], relative_difference(model_d, d));
+    worst[1] = std::max(worst[1], relative_difference(multiply(adjoint(hw), hw), expected_gram));
+
+    // samples: scaling, whitening, bias and gain
+    for (int t = 0; t < m; ++t) {
+      Cmatrix xs = zeros(layers, 1);
+      Cmatrix direct = zeros(layers, 1);
+      Cmatrix w = zeros(layers, 1);
+      for (int l = 0; l < layers; ++l) {
+        xs[l][0] = std::complex<double>(samples[t].xs_re[l], samples[t].xs_im[l]) / 65536.0;
+        w[l][0] = std::complex<double>(samples[t].whitened.y_re[l], samples[t].whitened.y_im[l]) /
+                  512.0;
+        for (int k = 0; k < m; ++k)
+          direct[l][0] += std::complex<double>(symbol.x_re[l][k], symbol.x_im[l][k]) / 16384.0 *
+                          std::polar(1.0, 2.0 * dfts_job::kPi * double(k * t % m) / m);
+        direct[l][0] /= std::sqrt(double(m));
+      }
+      worst[2] = std::max(worst[2], relative_difference(xs, direct));
+      worst[3] = std::max(worst[3], relative_difference(multiply(adjoint(hw), w),
+                                                        multiply(multiply(phi, sigma_inverse), xs)));
+    }
+    for (int l = 0; l < layers; ++l) {
+      worst[4] = std::max(worst[4], std::fabs(solution.lin.bias[l] / 131072.0 - phi[l][l].real()));
+      worst[4] = std::max(worst[4], std::fabs(solution.lin.gain[l] / 256.0 * d[l][l].real() - 1.0));
+    }
+  }
+  char name[240];
+  std::snprintf(name, sizeof name,
+                "double-precision whitening against a direct computation: D %.1e, Hw^H Hw %.1e, "
+                "scaled samples %.1e, Hw^H w %.1e, bias and gain %.1e",
+                worst[0], worst[1], worst[2], worst[3], worst[4]);
+  check(worst[0] < 1e-9 && worst[1] < 1e-9 && worst[2] < 1e-9 && worst[3] < 1e-9 && worst[4] < 1e-9,
+        name);
+}
+
 // ---------------------------------------------------------------- seed rule
 
 // Nearest odd point of t, ties to the smaller, clamped to the constellation:
@@ -459,6 +630,7 @@ int main() {
   check_known_answer(random);
   check_precisions(random);
   check_scaling(random);
+  check_whitening(random);
   check_seed_rule(random);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
