@@ -39,8 +39,8 @@ struct DftsSymbol {
 
 // Equalize every subcarrier with its group's MMSE weights, transform each
 // layer back to time, whiten, and detect every time sample as a CP-OFDM RE
-// of one channel group. on_sample(t, sample, detection) receives the
-// results in time order.
+// of one channel group. on_sample(symbol, t, sample, detection) receives
+// the results in time order.
 template <typename T, typename OnSample>
 DftsSymbol<T> dfts_detect_symbol(const DetectSettings& settings, const DftsInput<T>& input,
                                  OnSample on_sample) {
@@ -89,7 +89,7 @@ DftsSymbol<T> dfts_detect_symbol(const DetectSettings& settings, const DftsInput
     const WhiteSample<T> sample = white_apply<T>(symbol.solution, z_re, z_im, symbol.exponent);
     const Detection<T> detection =
         detect_estimated<T>(settings, symbol.state, sample.whitened, &sample.estimate);
-    on_sample(t, sample, detection);
+    on_sample(symbol, t, sample, detection);
   }
   return symbol;
 }

@@ -109,7 +109,8 @@ bool detect_job(const BuildConfig& build, const RegisterState& registers,
       for (int k = 0; k < subcarriers; ++k)
         input.received.push_back(read_received<T>(reader, scale, re_block, k, antennas));
       dfts_detect_symbol<T>(settings, input,
-                            [&](int, const WhiteSample<T>&, const Detection<T>& detection) {
+                            [&](const DftsSymbol<T>&, int, const WhiteSample<T>&,
+                                const Detection<T>& detection) {
                               append_llrs<T>(job, settings, detection, streams);
                             });
       continue;
