@@ -447,7 +447,8 @@ void test_dfts_corners(Tb& tb) {
   for (int8_t value : expected.llr[0]) clipped += value == 77 || value == -77;
   tb.note(format("%zu of %zu expected LLRs of the flat-channel job are clipped", clipped,
                  expected.llr[0].size()));
-  tb.check(clipped * 4 >= expected.llr[0].size(),
+  tb.check(ALY_REC_STATUS(expected.record[0]) == ALY_STATUS_OK && !expected.llr[0].empty() &&
+               clipped * 4 >= expected.llr[0].size(),
            "fewer than a quarter of the LLRs of the flat-channel job clip, so the "
            "shared-bit case is not reached");
 
