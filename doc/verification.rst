@@ -1022,7 +1022,7 @@ Running
 
 .. code-block:: sh
 
-   dv/tests/target3/run.py                                  # quick, both modes, 6 batches, 7 points
+   dv/tests/target3/run.py                                  # quick, both modes, 6 batches, 7 points, about four minutes
    dv/tests/target3/run.py --mode full --waveform cp        # 16 batches, 9 points, three to five minutes
    dv/tests/target3/run.py --mode full --waveform dfts      # 16 batches, 9 points, about ten minutes
    dv/tests/target3/run.py --mode full --kbest 16 --estimate exact
