@@ -197,6 +197,37 @@ static void check_scaling(std::mt19937_64& random) {
     }
 }
 
+// a beat error zeroes the beat and marks the record, as in CP-OFDM
+static void check_read_error(std::mt19937_64& random) {
+  const BuildConfig large;
+  Shape shape;
+  shape.layers = 3;
+  shape.prb = 4;
+  shape.symbols = 2;
+  shape.seed = true;
+  BuiltJob job = dfts_job::build(large, shape, random);
+  const uint32_t header_beat = job.descriptor[2] + job.descriptor[3];
+  const uint32_t re_beat = job.descriptor[2] + 32 + 7 * 32;
+  const uint32_t channel_beat = job.descriptor[4] + 32 * 5;
+  const BeatError errors = [&](uint32_t address) {
+    const uint32_t beat = address & ~31u;
+    return beat == header_beat || beat == re_beat || beat == channel_beat;
+  };
+  const JobResult with_error =
+      run_job(large, RegisterState{}, job.descriptor, 1, 1, reader_of(job), errors);
+  BuiltJob zeroed = job;
+  for (uint32_t beat : {header_beat, re_beat, channel_beat})
+    for (uint32_t i = 0; i < 32; ++i) zeroed.memory[beat + i] = 0;
+  const JobResult clean =
+      run_job(large, RegisterState{}, zeroed.descriptor, 1, 1, reader_of(zeroed), kNoErrors);
+  const JobResult original =
+      run_job(large, RegisterState{}, job.descriptor, 1, 1, reader_of(job), kNoErrors);
+  check(((with_error.record[0] >> 16) & 7u) == 2 && (with_error.record[4] & 0x700) == 0x100 &&
+            with_error.llr == clean.llr && with_error.llr != original.llr &&
+            with_error.llr[0].size() == job.bits[0].size(),
+        "DFT-spread READ_ERROR: status and flag, zeroed beats, every LLR written");
+}
+
 // ---------------------------------------------------------------- whitening
 
 using Cmatrix = std::vector<std::vector<std::complex<double>>>;
@@ -379,10 +410,15 @@ static int slice(double t, int points) {
   return a;
 }
 
-// the linear decision of layer l from x (eq_t) and bias (bias_t), in units of C_m
+// The linear decision of layer l from x (eq_t) and bias (bias_t), in units
+// of C_m. The double-precision model uses the exact c_m instead of the
+// rounded table value.
 template <typename T>
 static std::array<int, 2> linear_decision(T x_re, T x_im, T bias, int modulation) {
-  const double bias_times_c = double(bias) * double(mod_scale(modulation));
+  const double points = double(mod_points(modulation));
+  const double c = is_bit_true<T> ? double(mod_scale(modulation))
+                                  : 65536.0 * std::sqrt(1.5 / (points * points - 1.0));
+  const double bias_times_c = double(bias) * c;
   const double infinite = std::numeric_limits<double>::infinity();
   auto unbiased = [&](T x) -> double {
     const double scaled = std::ldexp(double(x), 19);
@@ -630,6 +666,7 @@ int main() {
   check_known_answer(random);
   check_precisions(random);
   check_scaling(random);
+  check_read_error(random);
   check_whitening(random);
   check_seed_rule(random);
   std::printf("%d passed, %d failed\n", passed, failed);
