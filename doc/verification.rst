@@ -844,7 +844,11 @@ that does not build, or a missing tool or package, as a failure.
        300; bit-true against double precision on 24 random DFT-spread jobs
        of 1 to 270 PRB; y, H and σ² scaled together by 2^−4, 2^−1, 2^3 and
        2^6 give identical bit-true LLRs, and double LLRs within 10^−9, in
-       both modes (C3); the seed rule (below)
+       both modes (C3); READ_ERROR with zeroed beats; the double-precision
+       whitening against a direct computation with the test's own matrix
+       inverse (D, Hw^H Hw against Φ Σ_w^−1 Φ, Hw^H w against
+       Φ Σ_w^−1 xs, the scaled samples against a direct inverse DFT, bias
+       and gain), within 10^−9; the seed rule (below)
    * - ``check_cli.py``
      - job files written from Python through ``aly_model_cli``: record
        fields, stream lengths, LLR signs, a beat error and an INVALID job
@@ -853,7 +857,8 @@ The seed rule is checked as follows. With seeding on, every final list
 must hold the linear decision, which ``test_dfts`` slices itself from the
 estimate and bias that ``aly_lin`` receives (x̂_l/μ_l in CP-OFDM, x̂_l/Φ_ll
 in DFT-spread), to the nearest point with ties to the smaller and clamped
-to the constellation. It runs in both modes and both precisions, on random
+to the constellation, in units of C_m in the bit-true model and of the
+exact c_m in double precision. It runs in both modes and both precisions, on random
 vectors and on three corner cases, with K of 4, 8 and 16 and mixed
 modulations.
 
