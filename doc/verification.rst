@@ -888,9 +888,11 @@ modulations.
      - 0
 
 Each count holds for the bit-true and for the double-precision model, and
-every LLR sign agrees with the best entry in all of them. The check fails
-when the seed path is removed from the list on a copy of the model (every
-random and corner row then misses between 238 and 1,288 decisions).
+every LLR sign agrees with the best entry in all of them. On a copy of the
+model whose search drops the seed path, the check fails in the random, the
+identical-column and the saturated rows, which then miss 49 to 1,282
+decisions each. The shared-bit row still passes there, because at its SNR
+the best entry is the linear decision.
 
 DFT-spread model
 ~~~~~~~~~~~~~~~~
