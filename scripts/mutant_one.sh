@@ -8,6 +8,20 @@ work=$2
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
 IFS=$'\t' read -r _ unit kind file old new test <<< "$row"
 copy=$work/$id
+
+# a row proved equivalent reruns its proof on the unmutated tree
+if [[ $test == proof* ]]; then
+  echo "mutant $id ($unit $kind): proving equivalence"
+  if dv/mutants/proofs/prove.sh "$id" > "$work/$id.proof.log" 2>&1; then
+    echo "mutant $id: proved equivalent"
+    echo "equivalent" > "$work/$id.result"
+  else
+    echo "mutant $id: SURVIVED, proof failed (log $work/$id.proof.log)"
+    echo "survived" > "$work/$id.result"
+  fi
+  exit 0
+fi
+
 rm -rf "$copy"
 mkdir -p "$copy"
 cp -r rtl dv sw scripts "$copy"/

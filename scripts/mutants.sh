@@ -16,6 +16,7 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
 done | xargs -P "$parallel" -I{} scripts/mutant_one.sh {} "$work"
 
 killed=$(cat "$work"/*.result 2>/dev/null | grep -c "^killed" || true)
+equivalent=$(cat "$work"/*.result 2>/dev/null | grep -c "^equivalent" || true)
 survived=0
 waived=0
 known=0
@@ -40,6 +41,6 @@ if [ "$waived" -gt 2 ]; then
   survived=$((survived + waived))
 fi
 broken=$(cat "$work"/*.result 2>/dev/null | grep -c "^broken" || true)
-echo "mutants: $killed killed, $waived waived, $known known survivors, $survived survived, $broken not built or not applied"
-echo "$((killed + waived)) passed, $((survived + broken)) failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $survived survived, $broken not built or not applied"
+echo "$((killed + equivalent + waived)) passed, $((survived + broken)) failed"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -5,6 +5,7 @@ cd "$(dirname "$0")/.."
 
 only=${1:-}
 table=dv/mutants/table.tsv
+left=dv/mutants/left.tsv
 allocation=dv/mutants/allocation.txt
 control_words='valid|ready|state|count|ptr|busy|marker|last|first|enable|open|start|done|abort|credit|head|tail|full|empty|fire|push|pop'
 
@@ -30,16 +31,31 @@ mutate() {
   printf '%s\n' "${candidates[@]}" | shuf -n 1 --random-source=<(yes "$line")
 }
 
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+# ids continue after the highest ever used, so a row that left keeps its id
+next_free_id() {
+  tail -q -n +2 "$table" "$left" | cut -f1 | sed 's/^M0*//' | sort -n | tail -n 1 |
+    awk '{print $1 + 1} END {if (NR == 0) print 1}'
+}
+next_id=$(next_free_id)
 
 while read -r unit directory control data; do
   case $unit in ''|\#*) continue ;; esac
   if [ -n "$only" ] && ! echo " $only " | grep -q " $unit "; then
     continue
   fi
+  # A unit already drawn is drawn again only for the rows that left the
+  # table, on a second seed and from lines not in the table.
+  round=""
   if grep -q -P "\t$unit\t" "$table"; then
-    echo "draw: $unit already drawn"
-    continue
+    have_control=$(grep -c -P "\t$unit\tcontrol\t" "$table" || true)
+    have_data=$(grep -c -P "\t$unit\tdata\t" "$table" || true)
+    control=$((control > have_control ? control - have_control : 0))
+    data=$((data > have_data ? data - have_data : 0))
+    if [ $((control + data)) -eq 0 ]; then
+      echo "draw: $unit already drawn"
+      continue
+    fi
+    round="-again"
   fi
   if ! ls "$directory"/*.sv >/dev/null 2>&1; then
     echo "draw: $unit has no RTL yet"
@@ -60,7 +76,8 @@ while read -r unit directory control data; do
     fi
     [ "$count" -gt 0 ] || continue
     printf '%s\n' "$candidates" | "${select[@]}" |
-      shuf -n "$count" --random-source=<(yes "$unit-$kind") |
+      grep -v -F -f <(tail -n +2 "$table" | cut -f5 | sed 's/^/:/') |
+      shuf -n "$count" --random-source=<(yes "$unit-$kind$round") |
       while IFS= read -r hit; do
         file=${hit%%:*}
         rest=${hit#*:}
@@ -71,6 +88,6 @@ while read -r unit directory control data; do
         next_id=$((next_id + 1))
         echo "draw: $unit $kind $file"
       done
-    next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+    next_id=$(next_free_id)
   done
 done < "$allocation"
