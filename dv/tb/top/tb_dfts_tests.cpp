@@ -52,17 +52,6 @@ void memory_timing(Tb& tb, int wait_percent) {
 
 uint32_t comp_base(Tb& tb) { return 0x08000000u + 32u * (uint32_t)tb.uniform(0, 4095); }
 
-void report(Tb& tb, Driver& driver) {
-  tb.note(format("%d jobs checked, %d LLR bytes compared, %llu read beats, "
-                 "%llu write beats",
-                 driver.checked, driver.llr_bytes_checked,
-                 (unsigned long long)tb.mem.read_beats,
-                 (unsigned long long)tb.mem.write_beats));
-  std::string bins;
-  for (const auto& bin : driver.covered) bins += " " + bin;
-  tb.note("covered:" + bins);
-}
-
 // ---------------------------------------------------------------- stimulus
 
 enum class ChannelKind { TAPPED, FLAT, SAME_COLUMNS };
@@ -263,27 +252,6 @@ Content random_content(Tb& tb) {
   content.snr_db = (double)tb.uniform(3, 25);
   content.seed = tb.rng();
   return content;
-}
-
-// submit while the ring has room and check every completion
-void run_jobs(Tb& tb, Driver& driver, std::vector<Job>& jobs, int batch_max, uint64_t limit) {
-  size_t next = 0;
-  const uint64_t end = tb.cycle + limit;
-  while (next < jobs.size() || !driver.pending.empty()) {
-    if (tb.cycle > end)
-      tb.fail(format("%zu jobs pending after %llu cycles", driver.pending.size(),
-                     (unsigned long long)limit));
-    if (next < jobs.size() && driver.pending.size() < 48) {
-      std::vector<Job> batch;
-      const size_t count = std::min(jobs.size() - next, (size_t)tb.uniform(1, batch_max));
-      for (size_t i = 0; i < count; ++i) {
-        tb.note("job " + describe(jobs[next].spec));
-        batch.push_back(jobs[next++]);
-      }
-      driver.submit(batch);
-    }
-    if (driver.service() == 0) tb.step((int)tb.uniform(10, 300));
-  }
 }
 
 // Counts the RE record beats read from one symbol of a job.
