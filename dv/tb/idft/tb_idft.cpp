@@ -147,6 +147,7 @@ struct Entry {
   int symbol = -1;
   Header hdr;
   bool accepted = false;
+  uint64_t accept_cycle = 0;
   bool done = false;
 };
 
@@ -869,6 +870,7 @@ class IdftBench {
         const InItem& item = in_items_[in_next];
         Entry& entry = entries_[item.entry];
         entry.accepted = true;
+        entry.accept_cycle = unit_.cycle();
         if (item.hdr.marker) {
           ++accepted_markers;
           apply_marker(item.entry);
@@ -962,6 +964,18 @@ class IdftBench {
                  symbol.m, symbol.layers, symbol.ctx, symbol.index, symbol.out_next,
                  data_name(symbol.kind[0]), data_name(symbol.kind[1]), data_name(symbol.kind[2]),
                  data_name(symbol.kind[3]));
+    } else {
+      unit_.note("marker accepted at cycle %llu", (unsigned long long)entry.accept_cycle);
+      for (const Symbol& symbol : current_)
+        if (symbol.dropped && symbol.ctx == seen.hdr.ctx && symbol.index == seen.hdr.symbol)
+          unit_.note("the seen item matches dropped symbol: size %d, layers %d, ctx %d, index %d, "
+                     "%d of %d items sent, its first item taken at cycle %llu, last at %llu",
+                     symbol.m, symbol.layers, symbol.ctx, symbol.index, symbol.sent, symbol.m,
+                     (unsigned long long)symbol.first_in, (unsigned long long)symbol.last_in);
+      for (const Entry& other : entries_)
+        if (!other.marker && other.job == entry.job && current_[other.symbol].finished)
+          unit_.note("symbol %d of the job left at cycle %llu", current_[other.symbol].index,
+                     (unsigned long long)current_[other.symbol].last_out);
     }
     unit_.note("seen     %s", seen_text);
     unit_.note("expected %s", expected_text);
