@@ -562,7 +562,7 @@ million.
        two-symbol jobs of the 16 smallest sizes under 80% backpressure,
        each marker held until the first symbol has 0 to 8 items left, so the
        abort meets the drain as it moves to the second symbol
-     - 1 2 3 4
+     - 1 2 3 4 81 88
    * - ``idft_gate``
      - ``gate_open`` low for 1 to 30 cycles after every last item of a
        symbol, then low on 10% of all cycles
@@ -578,6 +578,15 @@ million.
      - every size at the largest layer count, first one symbol alone and
        then ten back to back, with no gaps and no backpressure
      - 1
+
+``idft_abort`` fails on seeds 81 and 88 against the current ``aly_idft``.
+In both, an ABORTED marker is accepted while the first symbol of the job is
+draining and the second, complete symbol has not presented its t = 0 item,
+and the unit then drains the second symbol instead of dropping it. Seed 81
+(12 points, 4 layers) takes the marker on the cycle the first symbol's last
+item is taken, and seed 88 (216 points, 3 layers) 27 cycles before it. A
+sweep of seeds 71 to 100 failed in the same way on seeds 76, 81, 88, 89, 95
+and 96, and passed every other test.
 
 The ``idft_`` tests print the largest error per size that they saw at the
 port, and ``idft_cycles`` prints the cycle counts of every size. The table

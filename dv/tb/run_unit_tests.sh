@@ -32,7 +32,7 @@ kb    kb_reset      1 2
 idft  idft_sizes    1 2 3
 idft  idft_corners  1 2
 idft  idft_mixed    1 2
-idft  idft_abort    1 2 3 4
+idft  idft_abort    1 2 3 4 81 88
 idft  idft_gate     1 2
 idft  idft_reset    1 2
 idft  idft_cycles   1
