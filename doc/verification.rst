@@ -584,9 +584,10 @@ In both, an ABORTED marker is accepted while the first symbol of the job is
 draining and the second, complete symbol has not presented its t = 0 item,
 and the unit then drains the second symbol instead of dropping it. Seed 81
 (12 points, 4 layers) takes the marker on the cycle the first symbol's last
-item is taken, and seed 88 (216 points, 3 layers) 27 cycles before it. A
-sweep of seeds 71 to 100 failed in the same way on seeds 76, 81, 88, 89, 95
-and 96, and passed every other test.
+item is taken, and seed 88 (216 points, 3 layers) 27 cycles before it. Of
+seeds 5 to 100, 29 failed ``idft_abort`` in the same way, all in its second
+part, while seeds 5 to 100 of the other tests except ``idft_cycles``
+passed.
 
 The ``idft_`` tests print the largest error per size that they saw at the
 port, and ``idft_cycles`` prints the cycle counts of every size. The table
