@@ -20,7 +20,8 @@ sources are in ``dv/tb/top``.
      - clock, reset, cycle watchdog, AXI4-Lite master, AXI4 memory model
    * - ``tb_jobs.h``, ``tb_jobs.cpp``
      - job generator, memory image writer, software driver, input pacing
-   * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_perf_tests.cpp``
+   * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
+       ``tb_perf_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -45,7 +46,7 @@ For the large build the script runs
 
 .. code-block:: sh
 
-   verilator --cc --exe --build -j 2 --assert -DALY_ASSERT \
+   verilator --cc --exe --build -j 2 --assert -DALY_ASSERT -DALY_ACTIVITY \
      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
      -f rtl/large.f -f rtl/checkers.f --top-module aly_top --prefix Valy_top \
      -GNUM_LAYERS=4 -GNUM_ANTENNAS=8 -GNUM_ENGINES=2 -GKBEST_MAX=16 \
@@ -56,7 +57,8 @@ For the large build the script runs
      --Mdir build/top/large -o Valy_top \
      dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
      dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
-     dv/tb/top/tb_perf_tests.cpp dv/model/aly_model.cpp
+     dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
+     dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
 which sets the parameters 2, 4, 1, 8, 106 and 0 itself, so the script passes
@@ -179,8 +181,11 @@ beat before all its records have credit.
 Measurements
 ~~~~~~~~~~~~
 
-The ``perf_`` tests print a ``RESULT`` line. They fail only on a functional
-mismatch, never on the figure itself.
+The ``perf_`` tests print a ``RESULT`` line and then fail if the figure
+misses its requirement, after every LLR byte and record has been checked, so
+a run that is both slow and wrong reports its mismatches too. A missed
+target is listed as a known failure, and its limit is never changed to suit
+a result.
 
 .. list-table::
    :header-rows: 1
@@ -206,12 +211,67 @@ mismatch, never on the figure itself.
      - as ``perf_target2`` in DFT-spread mode; an even seed runs LTE-A 4 x
        1,200 at 64-QAM, an odd seed NR 1 x 3,240 at 256-QAM
      - as above, against 20,000
+   * - ``perf_target1_k16_auto``
+     - as ``perf_target1_k16`` with ENGINE_MODE 0 (load-driven) and the reset
+       thresholds
+     - as ``perf_target1_k8``
+   * - ``perf_target4``
+     - four paced slots of the one-third load of ``units/aly_pm.rst``: 91 PRB,
+       12 data symbols, 4 layers, 256-QAM, K = 8, ENGINE_MODE 0, GATE_EN set,
+       PM_IDLE 16, 10% wait states; an even seed runs G = 2, an odd seed
+       G = 12
+     - per counted unit, enable_bits / (FLOP_BITS · cycles), against 40%
 
 Air time is 11,893 cycles per NR symbol and 23,786 per LTE-A symbol, with 14
 symbols per slot or subframe. Symbols 2 and 11 (NR) or 3 and 10 (LTE-A) are
 left empty for DMRS, and the REs of a symbol arrive evenly over it. A paced
 run fails if any RE beat is accepted more than 128 beats (the RE staging
 buffer of ``aly_rd``) after its own arrival.
+
+In ``perf_target4`` every record of data symbol s of a slot arrives and is
+credited at cycle 11,893 · s after the slot starts, and the slots follow
+each other every 14 symbol periods. The cycle count runs from the release of
+reset to the end of the fourth slot, so it includes about 300 cycles of
+register setup before the first slot. The bound checkers of the engines,
+``aly_qr`` and ``aly_idft`` report their counts through
+``aly_activity_report`` (DPI-C) from their ``final`` blocks, which the
+testbench runs once at the end of the test. ``build.sh`` defines
+``ALY_ACTIVITY`` for this. The engines count as one unit, their enable bits
+and flop bits summed. A unit that never reports counts as not measured, and
+the test then fails with that reason, as it does when any unit is above
+40%. ``aly_idft`` is not part of the top level in this release, so its
+figure cannot be measured and the test fails for that reason alone.
+
+The target 4 figures below were measured with ``dv/tb/top/run_tests.sh
+large perf_target4``. Each run counts 666,251 cycles (seed 0) or 666,245
+cycles (seed 1) and checks all 1,677,312 LLR bytes of the four slots against
+the model. At one-third load the credited load (4 · 1,092 per symbol) stays
+below the reset HIGH threshold, so ENGINE_MODE 0 feeds one engine and the
+other stays gated. Both runs fail, because ``aly_idft`` is not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - FLOP_BITS
+     - seed 0 (G = 2)
+     - seed 1 (G = 12)
+     - limit
+   * - K-best engines together
+     - 267,288
+     - 3.8%
+     - 3.8%
+     - 40%
+   * - ``aly_qr``
+     - 42,630
+     - 8.9%
+     - 2.2%
+     - 40%
+   * - ``aly_idft``
+     -
+     - not measured, not in the top level
+     - not measured, not in the top level
+     - 40%
 
 ``+wait=PERCENT`` replaces a measurement's wait states. It shows that the
 staging check can fail: at G = 2 the read port needs 0.826 beats per cycle,
@@ -412,6 +472,15 @@ Tests
    * - ``kb_reset``
      - three resets in mid-traffic with ``kb_coll_valid`` and ``busy`` checked
        low during reset, then a clean run
+     - 1 2
+   * - ``kb_gated``
+     - 80 vectors of 1 to 4 layers, one at a time with gaps of 20 to 200
+       cycles, behind a clock gate that the testbench runs by the gate rule
+       of ``units/aly_pm.rst`` with PM_IDLE of 1 to 4: the engine sees no
+       clock edge while the gate is closed, so a ``busy`` that drops while
+       one level holds the only vector closes the gate under it. Checks
+       ``busy`` and an open gate while a vector is held, and that the gate
+       closed between the vectors
      - 1 2
 
 Measurements
@@ -1164,6 +1233,45 @@ covers.
      - single small jobs with idle gaps so clock gates close and reopen,
        PM_STATUS bits of absent units zero
      - R12
+   * - ``job_linear_fine``
+     - linear and seeded jobs of 20 to 40 PRB at LLR_SCALE 4.0 to 15.9, so
+       that few LLRs saturate and a one-LSB change in the MMSE weights shows
+     -
+   * - ``job_layers``
+     - K-best and linear jobs of every layer count of the build, shuffled
+     -
+   * - ``job_mod_k_change``
+     - a long K-best job and five short ones behind one doorbell, each with a
+       K and modulation other than the job before; engine 1 is switched off
+       while it drains the long job and back on while engine 0 works
+     -
+   * - ``job_reconfig``
+     - 30 jobs with ENGINE_MODE, GATE_EN and PM_IDLE changed at random
+       while they run, PM_CTRL read back, every gate open with GATE_EN clear
+     - R12
+   * - ``job_abort_busy``
+     - abort once long K-best jobs write LLRs, half of the aborts just after
+       ENGINE_MODE 1 is written, then the checks of ``job_abort``
+     - R8
+   * - ``job_reset_quiesce``
+     - reset just after a PM_CTRL write under traffic, PM_STATUS read from
+       the first edge after reset, then jobs with an engine change
+     - R10
+   * - ``job_paced_credit``
+     - paced jobs whose credit comes in four chunks 3,000 cycles apart with
+       PM_IDLE of 1 to 4; aly_rd's gate must stay open in every gap
+     - C1
+   * - ``pm_gates``
+     - every gate open in the first cycles after reset, all closed after
+       PM_IDLE, open with GATE_EN clear, then jobs and a reset in mid-traffic
+     - R12
+   * - ``pm_load``
+     - LOAD_HIGH and the engine count of ENGINE_MODE 0 against the load rule
+     -
+   * - ``pm_quiesce``
+     - engine quiesce and reopen, idle and under traffic, timed from the
+       register port
+     -
    * - ``perf_target1_k8``, ``perf_target1_k16``
      - target 1, and the full slot against the model
      - R1, R7, R14
@@ -1174,12 +1282,215 @@ covers.
    * - ``perf_target2_dfts``
      - target 2 for DFT-spread, and both slots against the model
      - R2, R4, R9
+   * - ``perf_target1_k16_auto``
+     - target 1 at K = 16 with the load-driven engine count
+     - R1, R14
+   * - ``perf_target4``
+     - target 4 at one-third load, and the four slots against the model
+     - R6
 
-Planned once DFT-spread is built: a scaling test that runs one job twice,
-the second time with y, H and σ² scaled together by 2^10 (exponent fields
-shifted, NOISE_FLOOR scaled with them), and requires identical LLRs in both
-modes (C3), and a mixed-traffic run that reports the wait of a CP-OFDM
-symbol queued behind a DFT-spread symbol (R16).
+Power management tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the gates, the load rule and the quiesce of the Power
+management section of ``interface.rst`` and of ``units/aly_pm.rst`` from the
+register port, and every job they run against the model byte for byte.
+``present`` below is the set of PM_STATUS[9:0] bits of the units that the
+build has (0xFF for the large build, 0xDF for the small one).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - seeds
+   * - ``pm_gates``
+     - PM_STATUS read with its request presented from the first edge after
+       reset, before the reset PM_IDLE of 16 runs out: gates equal
+       ``present``, ENGINES the build's engines, QUIESCE, DFTS_ON and
+       LOAD_HIGH clear. 40 cycles after PM_IDLE with no traffic every gate
+       reads closed. GATE_EN clear opens every gate. Three rounds, the later
+       two after a reset in mid-traffic
+     - 1 2 3
+   * - ``job_paced_credit``
+     - three paced jobs alone, PM_IDLE of 1 to 4, the records credited in
+       four chunks, the first 3,000 cycles after the job is queued. In the
+       middle of every gap the job is held by aly_rd waiting for credit, so
+       PM_STATUS[0] must read open
+     - 1 2
+   * - ``job_reconfig``
+     - every 200 to 3,000 cycles one of: a new ENGINE_MODE (0 to 3) and
+       GATE_EN, two mode writes back to back, a PM_IDLE from 0 to 200, or
+       GATE_EN toggled. PM_CTRL must read back with a mode of 3 stored as 2.
+       After a mode change ENGINES must reach the mode's count (1 to 2 in
+       mode 0) within 20,000 cycles
+     - 1 2 3
+   * - ``job_mod_k_change``
+     - the corner case of modulation and K changing between back-to-back jobs
+       while the other engine drains
+     - 1 2
+   * - ``job_abort_busy``
+     - aborts while both engines hold vectors of long jobs, some of them
+       during an engine quiesce. After ABORT_DONE, ENGINES must match the
+       mode and QUIESCE must be clear
+     - 1 2 3
+   * - ``job_reset_quiesce``
+     - three resets, each a few cycles after a PM_CTRL write that starts a
+       quiesce of engine 1 (GATE_EN clear on the small build), with bursts
+       outstanding; the first read after reset is PM_STATUS, then PM_CTRL,
+       the ring and the contexts are checked at reset and clean jobs run
+     - 1 2
+   * - ``job_layers``
+     - jobs of 1, 2, 3 and 4 layers (1 and 2 on the small build), one in
+       four linear, so the lanes of absent layers are idle in every unit
+     - 1 2
+   * - ``pm_load``
+     - with ENABLE clear, INPUT_CREDIT alone sets the load (4 per credit).
+       Four rounds of thresholds (reset values, LOW below HIGH, LOW above
+       HIGH, LOW of 0 in ENGINE_MODE 1), each starting from zero credit
+       after an idle abort and with LOAD_HIGH carried over from the round
+       before, step the load to just below LOW, to exactly
+       HIGH · 256 (no change), to 4 above it (set), and then move the
+       thresholds around the load: LOW equal to the load (no change), LOW
+       above it (clear), HIGH below it with LOW above (set). Each step is
+       checked 12 cycles after the write against the rule, with ENGINES 2
+       when LOAD_HIGH is set in mode 0. Then five jobs of 60 PRB and 3
+       symbols with LOW 4 and HIGH 16: a K-best job must set LOAD_HIGH once
+       started but not while in the ring, and add the second engine; linear,
+       single-layer and paced jobs must not count until credit is given;
+       LOAD_HIGH must be clear and one engine fed after each record
+     - 1 2
+   * - ``pm_quiesce``
+     - with PM_STATUS read back to back, a quiesce or reopen of an idle engine
+       must be over (QUIESCE low, ENGINES at the new count) in every read
+       accepted 6 or more cycles after the PM_CTRL write: QUIESCE rises
+       within 2 cycles, the bound allows 2 idle cycles, QUIESCE falls the
+       cycle after and the read takes one more. A quiesce must drop ENGINES
+       in every read from the fourth cycle after the write, and after it
+       engine 1's gate must read closed with GATE_EN set and open with it
+       clear. Four quiesces of a busy engine under traffic, and four reopens
+       under traffic, which must meet the same 6 cycles. The test prints
+       the longest busy quiesce from the write to QUIESCE low, which includes
+       the engine's drain and is not bounded by the specification
+     - 1 2
+
+The figures below were measured with ``dv/tb/top/run_tests.sh large
+pm_quiesce`` and ``dv/tb/top/run_tests.sh large perf_target1_k16_auto``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - quiesce or reopen of an idle engine, PM_CTRL write to the first read
+       with QUIESCE low and ENGINES at the new count
+     - 4 to 6 cycles, against the 6 that the bound allows from the port
+   * - reopen of engine 1 under traffic, the same
+     - 4 to 6 cycles
+   * - quiesce of a busy engine at K = 16 under traffic, the same
+     - 436 to 563 cycles, most of it the drain of the engine's last vectors
+   * - target 1 at K = 16 with ENGINE_MODE 0 (``perf_target1_k16_auto``, G = 2)
+     - 160,002 cycles against 166,500, against 157,971 with both engines
+       forced
+
+DFT-spread tests
+~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tb/top/tb_dfts_tests.cpp`` run on the large build. Each
+first reads BUILD and fails at once, with the BUILD value in its message,
+unless DFTS_EN is set. Both builds report DFTS_EN as 0 today, so every one
+of them fails at that first check and is a known failure until the
+DFT-spread path is integrated. Beyond it, every job is compared byte for
+byte and record for record with ``run_job``, and the cycle budget
+(``+budget=``) ends any run that hangs.
+
+The tests write their own memory images. A DFT-spread job sends random QAM
+symbols in time, spreads them with the unitary DFT over the allocation and
+passes them through a four-tap channel that is evaluated at each group's
+first subcarrier, plus noise at 3 to 25 dB. A seed of its own draws each
+job's content, so one job can be written again at another scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - seeds
+     - review
+   * - ``dfts_lte_two_codewords``
+     - LTE-A 4 layers × 1,200 subcarriers, two codewords at 16/64-QAM,
+       64/256-QAM and 256-QAM/QPSK, K = 4, 8 and 16, 2 symbols each, both
+       engines
+     - 1 2
+     - R15
+   * - ``dfts_nr_256qam``
+     - NR 1 layer × 3,240 subcarriers at 256-QAM, 2 symbols, with and
+       without LINEAR, at 18 to 32 dB
+     - 1 2
+     - R4
+   * - ``dfts_sizes``
+     - every third of the 53 DFT-spread sizes per seed, so seeds 1 to 3
+       cover them all; layers 1 to 4 within LAYERS · M ≤ 4,800, every
+       modulation, K = 4, 8 and 16, seed on and off, linear jobs, two
+       codewords, shared channel blocks
+     - 1 2 3
+     -
+   * - ``dfts_prb_extremes``
+     - one-PRB jobs of 1 to 4 layers beside 1 × 270 and 4 × 100 PRB jobs,
+       all behind one doorbell
+     - 1 2
+     - R4
+   * - ``dfts_corners``
+     - two identical channel columns (2 and 4 layers); a flat channel at
+       40 dB with K = 4 and 256-QAM, where at least a quarter of the
+       model's LLRs must be ±LLR_CLIP (set to 77), so that all survivors
+       share those bits; zero noise mantissa with 30% of the samples at
+       full scale, K-best and linear
+     - 1 2
+     - R13
+   * - ``dfts_scaling``
+     - one job per mode and layer count (1 and 4) written at 2^0, 2^−3, 2^2
+       and 2^5 (RE_EXP and CH_EXP shifted by the power, NOISE_EXP by twice
+       it, NOISE_FLOOR far below every noise variance); every scaled job's
+       LLR bytes must equal those of its unscaled twin, in both modes
+     - 1
+     - C3
+   * - ``dfts_abort``
+     - three rounds of a 4 × 600 or 1 × 3,240 DFT-spread job with jobs of
+       both modes behind it, aborted once 10% to 90% of a symbol's records
+       have been read: ABORTED records and prefixes, dropped jobs without
+       writes, ABORT_DONE; then a DFT-spread and a CP-OFDM job checked
+       against the model
+     - 1 2
+     - R8
+   * - ``dfts_reset_traffic``
+     - reset while 10% to 90% of the first symbol of a 4 × 1,200 or
+       1 × 3,240 job has been read, registers back at reset, no write to
+       old buffers, then DFT-spread and CP-OFDM jobs checked
+     - 1 2
+     - R10
+   * - ``dfts_mixed_traffic``
+     - an NR CP-OFDM symbol (4 × 3,276, 256-QAM, G = 2 or 12 by seed) paced
+       at air rate, once alone and once directly behind an LTE-A DFT-spread
+       symbol (4 × 1,200, 64-QAM); prints both latencies and their
+       difference, the wait that R16 describes, and fails only on a
+       mismatch
+     - 0 1
+     - R16
+   * - ``dfts_perf_target2``
+     - target 2 in DFT-spread mode: one paced LTE-A subframe of 4 × 1,200
+       at 64-QAM (even seed) or one NR slot of 1 × 3,240 at 256-QAM (odd
+       seed), 12 data symbols, both engines at K = 8, 10% wait states,
+       RE beats accepted within 128 beats of their arrival; fails if the
+       B response of any symbol's last LLR byte comes more than 20,000
+       cycles after the air arrival of its last RE
+     - 0 1
+     - R2, R4, R9
+
+``job_dfts``, ``job_abort_dfts`` and ``perf_target2_dfts`` cover parts of
+the same ground with the common job generator. ``perf_target2_dfts``
+reports its figure without failing on it, while ``dfts_perf_target2``
+fails when the bound is missed.
 
 Reference model
 ---------------
@@ -1187,9 +1498,9 @@ Reference model
 The reference model in ``dv/model`` computes, for one job, the LLR byte
 streams and the completion record that the block must write. It is written
 from ``interface.rst``, ``numerics.rst`` and the unit sections under
-``doc/units``, never from the RTL. It covers CP-OFDM jobs of every detector
-(K-best with and without seed, linear, single layer) on both builds, and
-every INVALID job. Every stage is a template on its number type. With
+``doc/units``, never from the RTL. It covers CP-OFDM and DFT-spread jobs of
+every detector (K-best with and without seed, linear, single layer) on both
+builds, and every INVALID job. Every stage is a template on its number type. With
 ``int64_t`` it is bit-true, with every rounding, saturation and width of the
 specification. With ``double`` the same code runs with rounding and
 saturation removed, and is the double-precision model of target 3.
@@ -1215,6 +1526,10 @@ saturation removed, and is the double-precision model of target 3.
      - sorted QR and rotation, MMSE weights and equalizer, seed slicing and linear LLRs
    * - ``aly_detect.h``
      - one RE through the chain of its job's detector
+   * - ``aly_white.h``
+     - group inverses, their mean, Σ_w and its factorization, the whitened channel, sample scaling and whitening, bias and gain
+   * - ``aly_dfts.h``
+     - one DFT-spread symbol: equalization, inverse DFT, whitening, detection of every time sample
    * - ``aly_job.h``, ``aly_memory.h``, ``aly_model.cpp``
      - descriptor fields and validation, beat reads with error zeroing, the job loop, codeword streams and record
    * - ``aly_model_real.h``
@@ -1278,6 +1593,7 @@ Build outputs go to ``build/model``. The QAM check needs py3gpp 0.6.0.
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_maxlog dv/tests/model/test_maxlog.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_units dv/tests/model/test_units.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tests/model -o build/model/test_job dv/tests/model/test_job.cpp dv/model/aly_model.cpp
+   g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/tests/model -o build/model/test_dfts dv/tests/model/test_dfts.cpp dv/model/aly_model.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/aly_qam_table dv/tests/qam/aly_qam_table.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/test_idft dv/tests/model/test_idft.cpp
    g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o build/model/idft_cli dv/tests/model/idft_cli.cpp
@@ -1343,6 +1659,20 @@ that does not build, or a missing tool or package, as a failure.
        in every seeded list, every LLR sign against the best entry, the best
        entry against the linear decision on orthogonal channels, and
        bit-true against double precision
+   * - ``test_dfts``
+     - a known answer in both modes: with layer l alone on antenna l at gain
+       g_l, no noise on the samples and a noise variance of one in the
+       header, every QPSK LLR is ±2 g_l², checked within 1% in double
+       precision and within 2 in the bit-true model for 1 to 4 layers,
+       K-best (K = 16, with and without seed) and linear, M = 12, 60 and
+       300; bit-true against double precision on 24 random DFT-spread jobs
+       of 1 to 270 PRB; y, H and σ² scaled together by 2^−4, 2^−1, 2^3 and
+       2^6 give identical bit-true LLRs, and double LLRs within 10^−9, in
+       both modes (C3); READ_ERROR with zeroed beats; the double-precision
+       whitening against a direct computation with the test's own matrix
+       inverse (D, Hw^H Hw against Φ Σ_w^−1 Φ, Hw^H w against
+       Φ Σ_w^−1 xs, the scaled samples against a direct inverse DFT, bias
+       and gain), within 10^−9; the seed rule (below)
    * - ``check_cli.py``
      - job files written from Python through ``aly_model_cli``: record
        fields, stream lengths, LLR signs, a beat error and an INVALID job
@@ -1360,6 +1690,47 @@ that does not build, or a missing tool or package, as a failure.
    * - ``check_idft.py``
      - inputs drawn by NumPy through ``idft_cli`` against
        ``numpy.fft.ifft`` times M, at every size
+
+The seed rule is checked as follows. With seeding on, every final list
+must hold the linear decision, which ``test_dfts`` slices itself from the
+estimate and bias that ``aly_lin`` receives (x̂_l/μ_l in CP-OFDM, x̂_l/Φ_ll
+in DFT-spread), to the nearest point with ties to the smaller and clamped
+to the constellation, in units of C_m in the bit-true model and of the
+exact c_m in double precision. It runs in both modes and both precisions, on random
+vectors and on three corner cases, with K of 4, 8 and 16 and mixed
+modulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - CP-OFDM vectors
+     - DFT-spread time samples
+     - missing
+   * - random channel and noise
+     - 3,000
+     - 3,480
+     - 0
+   * - two identical channel columns
+     - 1,000
+     - 1,392
+     - 0
+   * - K = 4, 256-QAM, strong diagonal channel, so that all K survivors
+       share a bit (every list is checked to reach this)
+     - 1,000
+     - 1,392
+     - 0
+   * - zero noise variance, every channel and sample component saturated
+     - 1,000
+     - 1,392
+     - 0
+
+Each count holds for the bit-true and for the double-precision model, and
+every LLR sign agrees with the best entry in all of them. On a copy of the
+model whose search drops the seed path, the check fails in the random, the
+identical-column and the saturated rows, which then miss 49 to 1,282
+decisions each. The shared-bit row still passes there, because at its SNR
+the best entry is the linear decision.
 
 Inverse DFT
 ~~~~~~~~~~~
@@ -1617,12 +1988,27 @@ and 2^−10.15 over the random inputs alone, at 3,240.
      - 2^−10.15
      - qam
 
-Not modelled yet
+DFT-spread model
 ~~~~~~~~~~~~~~~~
 
-DFT-spread jobs are not modelled by ``run_job``, which throws for a valid
-DFT-spread job, so a testbench that asks for one fails. The inverse DFT of
-``aly_idft`` is modelled on its own, as described under `Inverse DFT`_.
+A DFT-spread job is modelled one symbol at a time, along the path of
+``microarchitecture.rst``. Every subcarrier is equalized with the MMSE
+weights of its group as in CP-OFDM, and the group inverses G^−1 of the
+symbol are summed. ``idft_layer`` (`Inverse DFT`_) transforms the M estimates of each
+layer to time mantissas and a block exponent. ``white_solve`` then forms D, Φ,
+Σ_w, its factor and the whitened channel once per symbol, and
+``white_apply`` scales and whitens every time sample. Each sample is then
+detected as a CP-OFDM RE whose group serves the whole symbol: the whitened
+channel is decomposed once, and every whitened sample is rotated and
+searched. The scaled estimate, with bias Φ_ll and gain 1/D_ll, feeds the
+seed and the linear LLRs. Linear and single-layer jobs skip the
+factorization. The LLRs of a symbol leave in time order, t = 0 to M − 1,
+and are split into codewords as in CP-OFDM.
+
+In double precision the loading of 2^−24 and the pivot clamp are kept, as
+``numerics.rst`` requires, and so is the floor at zero on the diagonal of
+Σ_w. The upper limits of 2^24 on γ_ll and D_ll are treated as format
+saturations and dropped, like every other saturation.
 
 Fixed-point loss
 ----------------
@@ -1630,7 +2016,7 @@ Fixed-point loss
 The bit-true model must lose at most 0.3 dB against the double-precision
 model (``run_job_real``) at an uncoded bit error rate of 10^−2, with 4
 layers and 8 receive antennas, for 64-QAM and 256-QAM, at low, medium and
-high delay spread. The measurement runs both models on exactly the same
+high delay spread, in CP-OFDM and in DFT-spread mode. The measurement runs both models on exactly the same
 memory images, takes the sign of every LLR as the hard decision, and counts
 bit errors against the transmitted bits. The sources are in
 ``dv/tests/target3``.
@@ -1704,6 +2090,15 @@ against 0.3 at low delay spread. With
 ``--estimate exact`` the true channel is instead held at the first
 subcarrier's value over each group, and the estimate equals it.
 
+DFT-spread cases use the same channels, estimates, SNR and job settings
+with MODE set. Each DFT-spread job covers 32 PRBs (M = 384, an LTE-A PUSCH
+allocation) and 14 symbols, so a batch is one job of 5,376 time samples,
+the same count as a CP-OFDM batch. The data symbols of each layer and
+symbol are sent in time and spread over the allocation by the unitary DFT
+X_k = M^−1/2 Σ_t x_t e^(−j2πkt/M) before the channel. The detector's
+inverse transform then returns them in time order, which is also the order
+of their bits in the LLR stream.
+
 Samples are rounded to 16-bit I and Q with one exponent per symbol for the
 REs and one for the channel, each the smallest that fits the largest
 component. The noise variance is written as a 16-bit mantissa between
@@ -1719,8 +2114,8 @@ error in either precision, because it gives the decoder no decision. The
 sweep has nine points 0.5 dB apart around a centre fixed per case. The SNR
 at 10^−2 is interpolated linearly in log10(BER) between the two points that
 bracket it, separately for each precision, and the loss is
-SNR_fixed − SNR_double. Job j of batch b of case c (0 to 5, in the order of
-the result tables) uses seed 100000 (c + 1) + 100 b + j for NumPy's
+SNR_fixed − SNR_double. Job j of batch b of case c (0 to 5 for CP-OFDM and
+6 to 11 for DFT-spread, in the order of the result tables) uses seed 100000 (c + 1) + 100 b + j for NumPy's
 ``default_rng``.
 
 Running
@@ -1728,18 +2123,21 @@ Running
 
 .. code-block:: sh
 
-   dv/tests/target3/run.py                 # quick, 6 batches, 7 points, one to two minutes
-   dv/tests/target3/run.py --mode full     # 16 batches, 9 points, three to five minutes
+   dv/tests/target3/run.py                                  # quick, both modes, 6 batches, 7 points, about four minutes
+   dv/tests/target3/run.py --mode full --waveform cp        # 16 batches, 9 points, three to five minutes
+   dv/tests/target3/run.py --mode full --waveform dfts      # 16 batches, 9 points, about ten minutes
    dv/tests/target3/run.py --mode full --kbest 16 --estimate exact
 
 The runner builds ``build/target3/fxp_loss`` with g++ unless you pass
 ``--no-build``, runs at most three processes, prints each batch as it
 finishes, then the BER of every point and the loss of every case. It ends
-with ``N passed, M failed`` over the six cases and exits non-zero if a loss
+with ``N passed, M failed`` over the cases run (six per mode, both modes
+unless ``--waveform`` selects one) and exits non-zero if a loss
 is above 0.3 dB, a curve does not cross 10^−2 within its sweep, the driver
 does not build or a job fails. ``--llr-scale`` and ``--prb`` change the
-descriptor's LLR_SCALE and the allocation of each job (the batch stays at
-32 PRBs). The quick mode suits a regression. The figures below come from
+descriptor's LLR_SCALE and the allocation of each CP-OFDM job (the batch
+stays at 32 PRBs), and ``--dfts-prb`` the allocation of each DFT-spread job,
+which must be a DFT-spread size. The quick mode suits a regression. The figures below come from
 the full mode.
 
 Results
@@ -1747,8 +2145,10 @@ Results
 
 Every full-mode point holds 2,064,384 bits for 64-QAM and 2,752,512 bits
 for 256-QAM, so about 20,000 and 27,000 errors per precision near
-10^−2. The figures below were measured with
-``dv/tests/target3/run.py --mode full``.
+10^−2. The CP-OFDM figures below were measured with
+``dv/tests/target3/run.py --mode full`` before the DFT-spread cases were
+added. The CP-OFDM cases keep their seeds, and the model gives the same
+error counts as before on CP-OFDM job files.
 
 .. list-table::
    :header-rows: 1
@@ -1836,9 +2236,62 @@ curve is flat. Its loss in dB is therefore the least well conditioned of
 the six. With the exact estimate the same case crosses at 25.6 dB on a
 steep curve and loses 0.053 dB.
 
-DFT-spread jobs are not measured, because the model does not cover them
-(see "Not modelled yet"). The figures hold for the bit-true model, to which
-the top-level testbench holds the RTL byte for byte.
+The DFT-spread figures below were measured with
+``dv/tests/target3/run.py --mode full --waveform dfts``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - delay spread
+     - SNR double (dB)
+     - SNR fixed (dB)
+     - loss (dB)
+     - result
+   * - 64-QAM
+     - low
+     - 20.16
+     - 20.20
+     - 0.045
+     - pass
+   * - 64-QAM
+     - medium
+     - 20.90
+     - 20.96
+     - 0.052
+     - pass
+   * - 64-QAM
+     - high
+     - 21.51
+     - 21.55
+     - 0.041
+     - pass
+   * - 256-QAM
+     - low
+     - 26.00
+     - 26.04
+     - 0.046
+     - pass
+   * - 256-QAM
+     - medium
+     - 27.43
+     - 27.48
+     - 0.049
+     - pass
+   * - 256-QAM
+     - high
+     - 29.96
+     - 29.99
+     - 0.027
+     - pass
+
+Every DFT-spread case meets the 0.3 dB limit as well. As in CP-OFDM, the 256-QAM case
+at high delay spread crosses 10^−2 near 30 dB, where NOISE_FLOOR takes
+over, and is the least well conditioned.
+
+The figures hold for the bit-true model. The top-level testbench holds the
+RTL to that model byte for byte in CP-OFDM. The DFT-spread path is not yet
+integrated in the RTL, so the DFT-spread figures hold for the model only.
 
 Mutants
 -------
@@ -1868,3 +2321,61 @@ named in ``dv/known_failures.txt``.
      - M03, M15
    * - survived, listed as known issues
      - M04, M09, M10, M18, M20
+
+Surviving mutants
+~~~~~~~~~~~~~~~~~
+
+Each of the five survivors above has a test aimed at it or an equivalence
+proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
+copy of the repository whose table row names the new test, with
+``dv/tb/run_unit_tests.sh`` for the unit test and with
+``dv/mutants/proofs/prove.sh`` for the proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutant
+     - test or proof
+     - result
+   * - M18
+     - ``top small pm_gates 1``
+     - killed: PM_STATUS reads 0x00010000 in the first cycles after reset,
+       where every gate of the build (0x0DF) must be open. Killed both
+       before and after the load-driven engine count was added
+   * - M09
+     - ``top small job_linear_fine 1``
+     - killed: 3 of 9 jobs differ from the model by one LSB in 3 to 55 LLR
+       bytes (first: job 0, codeword 0 byte 336, −35 expected, −36 seen)
+   * - M04
+     - ``top small job_paced_credit 1``, ``dv/mutants/proofs/prove.sh M04``
+     - survived: aly_rd's gate stays open in every credit gap, so another
+       busy term of aly_rd covers a job that waits for credit. eqy proves
+       1,641 of the 1,642 partitions of ``aly_rd_re``, and its ``busy``
+       differs from reset at step 2, so the mutant is not equivalent at
+       that scope. A proof at the scope of ``aly_rd`` did not finish,
+       because with the staging RAMs mapped to flops its miter could not be
+       turned into an AIG
+   * - M10
+     - ``dv/mutants/proofs/prove.sh M10``
+     - proved equivalent: eqy proves 140 of the 142 partitions of
+       ``aly_qr_update``, and the two that read the flag (``u3_first_q``,
+       ``u3_remain_en_q``) are equal from reset; the same miter from any
+       state fails
+   * - M20
+     - ``unit kb_gated 1``
+     - killed on the current engine: the level checker's assertion that
+       ``busy`` stays high while the level holds a vector fires in the
+       first vector. On the engine before its rewrite the mutant survived
+       this test, because a lone vector in any level kept the engine's
+       ``busy`` high through its other terms
+
+A reset value cannot be proved with eqy alone, because eqy proves each
+partition from any state, where the two flags differ. ``prove.sh`` therefore
+runs eqy with the mutated flop left unmatched, and then proves the
+partitions that eqy could not prove with a miter of the module and its
+mutant that compares only those partitions' signals, holds ``rst_n`` low in
+the first step and lets every other input run free
+(``dv/mutants/proofs/reset_miter.py``, SymbiYosys with abc pdr, an unbounded
+proof). As a control, the same miter started from any state must fail. The
+configuration of each proof (top module, its other sources, the unmatched
+flops) is in ``dv/mutants/proofs/<id>.conf``.

@@ -1,0 +1,16 @@
+`verilator_config
+// The step checker reads only the marker and layer count of the meta, and the
+// last step has no column pairs, so some of its copies are unread there.
+lint_off -rule UNUSEDSIGNAL -file "*aly_qr_step_checker.sv"
+// The Gram checker sees whole column and product arrays but checks only the
+// lanes of antennas the build lacks.
+lint_off -rule UNUSEDSIGNAL -file "*aly_mmse_gram_checker.sv"
+// The aly_lin checker sees every layer lane and checks those of the build.
+lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s0_q*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_lin_checker.sv" -match "*_s1_q*"
+// Enable counters are bound to every FIFO, RAM and rsqrt, and only the
+// counted units' checkers read them.
+lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*flop_bits*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*enable_bits_q*"
+// The rotator checker reads only the layer count of each job context.
+lint_off -rule UNUSEDSIGNAL -file "*aly_qr_rotate_checker.sv" -match "*cfg_all_job*"
