@@ -15,6 +15,8 @@ bind aly_idft aly_idft_checker #(
     .idft_white_ready(idft_white_ready),
     .idft_white_item(idft_white_item),
     .bank_state({bank_state_q[1], bank_state_q[0]}),
+    .bank_drop(bank_drop_q),
+    .bank_ctx({bank_hdr_q[1].ctx, bank_hdr_q[0].ctx}),
     .fill_write(write_valid_q),
     .fill_bank(write_bank_q),
     .engine_active(engine_active),

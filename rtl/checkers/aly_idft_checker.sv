@@ -23,6 +23,8 @@ module aly_idft_checker
     input idft_item_t                                            idft_white_item,
     // bank use
     input logic        [       BANKS-1:0][                  2:0] bank_state,
+    input logic        [       BANKS-1:0]                        bank_drop,
+    input ctx_t        [       BANKS-1:0]                        bank_ctx,
     input logic                                                  fill_write,
     input logic                                                  fill_bank,
     input logic                                                  engine_active,
@@ -178,6 +180,63 @@ module aly_idft_checker
         bank_state[bank] == 3'd0 |-> !(|{bank_read[bank][0].valid, bank_read[bank][1].valid,
         bank_read[bank][2].valid, bank_read[bank][3].valid}))
     else $error("aly_idft: free bank %0d read", bank);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abort
+
+  localparam logic [2:0] BANK_FULL = 3'd2;
+  localparam logic [2:0] BANK_XFORM = 3'd3;
+  localparam logic [2:0] BANK_DONE = 3'd4;
+  localparam logic [2:0] BANK_DRAIN = 3'd5;
+
+  logic abort_accept;
+  logic first_shown;
+  logic [BANKS-1:0] first_shown_q;
+
+  assign abort_accept = mmse_idft_valid && mmse_idft_ready && mmse_idft_hdr.marker
+      && (mmse_idft_hdr.status == STATUS_ABORTED);
+  assign first_shown = idft_white_valid && !idft_white_item.hdr.marker
+      && idft_white_item.hdr.symbol_first;
+
+  // track the t = 0 item of each draining bank at the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_shown_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (bank_state[bank] != BANK_DRAIN) begin
+          first_shown_q[bank] <= 1'b0;
+        end else if (first_shown && (drain_bank == 1'(bank))) begin
+          first_shown_q[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_abort
+    logic same_ctx;
+    logic shown;
+
+    assign same_ctx = bank_ctx[bank] == mmse_idft_hdr.ctx;
+    assign shown = first_shown_q[bank] || (first_shown && (drain_bank == 1'(bank)));
+
+    a_abort_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abort_accept && same_ctx && ((bank_state[bank] == BANK_FULL)
+        || (bank_state[bank] == BANK_XFORM) || (bank_state[bank] == BANK_DONE))
+        |=> bank_drop[bank])
+    else $error("aly_idft: abort left bank %0d of its context undropped", bank);
+
+    a_abort_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abort_accept && same_ctx && (bank_state[bank] == BANK_DRAIN) |-> shown)
+    else $error("aly_idft: abort taken while bank %0d drains before its t = 0 item", bank);
+
+    a_drop_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state[bank] == BANK_DRAIN |-> !bank_drop[bank])
+    else $error("aly_idft: dropped bank %0d drains", bank);
   end
 
   // ---------------------------------------------------------------------------
