@@ -147,10 +147,13 @@ module aly_idft
   assign fill_open = in_first ? (bank_state_q[fill_bank_q] == BANK_FREE)
       : (bank_state_q[fill_bank_q] == BANK_FILL);
 
+  // An ABORTED marker also waits on the cycle the drain takes a bank,
+  // because first_pending_q only rises on the next edge and the abort would
+  // otherwise mark a bank that is already draining.
   always_comb begin
     if (in_marker) begin
       mmse_idft_ready = port_open && order_ready
-          && !(first_pending_q && (mmse_idft_item.hdr.status == STATUS_ABORTED));
+          && !((first_pending_q || drain_start) && (mmse_idft_item.hdr.status == STATUS_ABORTED));
     end else begin
       mmse_idft_ready = port_open && fill_open && (!in_last || order_ready);
     end
