@@ -648,15 +648,12 @@ million.
        then ten back to back, with no gaps and no backpressure
      - 1
 
-``idft_abort`` fails on seeds 81 and 88 against the current ``aly_idft``.
-In both, an ABORTED marker is accepted while the first symbol of the job is
-draining and the second, complete symbol has not presented its t = 0 item,
-and the unit then drains the second symbol instead of dropping it. Seed 81
-(12 points, 4 layers) takes the marker on the cycle the first symbol's last
-item is taken, and seed 88 (216 points, 3 layers) 27 cycles before it. Of
-seeds 5 to 100, 29 failed ``idft_abort`` in the same way, all in its second
-part, while seeds 5 to 100 of the other tests except ``idft_cycles``
-passed.
+Seeds 81 and 88 of ``idft_abort`` take an ABORTED marker at the hand-over
+between two symbols of one job, on the cycle the drain takes the second
+symbol's bank. They found a fault in which the unit drained that symbol
+instead of dropping it. With the marker held on the drain's start cycle,
+``idft_abort`` passes seeds 1 to 4, 81 and 88, and a sweep of seeds 5 to 100
+passed as well.
 
 The ``idft_`` tests print the largest error per size that they saw at the
 port, and ``idft_cycles`` prints the cycle counts of every size. The table
