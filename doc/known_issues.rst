@@ -4,7 +4,8 @@ Known issues
 This list holds every feature not yet built, every missed or unmeasured
 target and every test that fails, each with its reason. Tests listed here
 stay in the suite. ``dv/known_failures.txt`` names the failing test runs
-that ``make test`` reports as known failures instead of failing.
+that ``make test`` and ``make mutants`` report as known failures instead of
+failing.
 
 Features not built
 ------------------
@@ -14,16 +15,14 @@ Features not built
 
    * - item
      - state
-   * - DFT-spread detection (aly_idft, aly_white)
-     - Not built. Both builds report DFTS_EN as 0 and reject DFT-spread jobs as INVALID with field code MODE. The reference model does not model DFT-spread either. The rule that the diagonal loading of Σ_w is a dimensionless constant, not NOISE_FLOOR, is recorded in ``design_review.rst`` (C3) for that work.
-   * - load-driven engine count
-     - Not built. ENGINE_MODE 0 behaves as 2 (all engines), and PM_THRESH has no effect.
-   * - quiesce before an engine or the DFT-spread path is gated
-     - Not built. PM_STATUS[20] reads 0.
-   * - operand isolation controls from aly_pm
-     - Not built as a separate control. Units hold the operand registers of absent layers and antennas themselves.
+   * - DFT-spread detection end to end
+     - Not wired. ``aly_idft`` is built and passes its own testbench, and ``aly_white`` is built and passes lint and elaboration as its own top, but neither is instantiated in ``aly_top``. ``aly_mmse`` does not yet deliver the group inverse (``ginv_item_t``) or split its stream by mode, and ``aly_qr`` has no mode with one channel group per DFT-spread symbol. Both builds therefore report DFTS_EN as 0 and reject DFT-spread jobs as INVALID with field code MODE. The reference model does model DFT-spread in both precisions.
+   * - verification of ``aly_white``
+     - ``aly_white`` has no testbench and has not been checked against the reference model. It was only run against a local script while it was written.
+   * - quiesce of the DFT-spread pair
+     - Built in ``aly_pm`` for builds with DFTS_EN set, but never simulated, because neither shipped build sets DFTS_EN and the busy and wake inputs of ``aly_idft`` and ``aly_white`` are tied low in ``aly_top``.
    * - formal proofs, line and branch coverage, netlist simulation
-     - Not built. The requirements add them once every unit runs at the top level, which needs the DFT-spread units.
+     - The SymbiYosys proof of the quiesce bound (``dv/formal/pm_quiesce``) runs outside ``make test``. The other proofs, coverage and netlist simulation are not built. The requirements add them to CI once every unit runs at the top level, which needs the DFT-spread path.
 
 Targets
 -------
@@ -34,15 +33,13 @@ Targets
    * - target
      - state
    * - 2, DFT-spread half
-     - Not measured, because DFT-spread is not built.
-   * - 3, fixed-point loss at most 0.3 dB
-     - Met for CP-OFDM (0.030 to 0.052 dB on the bit-true model). Not measured for DFT-spread, which is not built.
+     - Not measured at the top level, because the DFT-spread path is not wired. ``aly_idft`` alone turns a 1 × 3,240 symbol around in 9,033 cycles from its last input to its last output (``idft_cycles``).
    * - 4, enable activity at one-third load
-     - Not measured. The bound checkers do not yet count flop-weighted effective enables.
+     - aly_kb 3.8% and aly_qr 8.9% (G = 2), against 40%, by ``perf_target4``. aly_idft is not in the top level, so its figure at one-third load is not measured and ``perf_target4`` fails for that reason.
    * - make pnr on both builds
      - Not run.
    * - make synth timing at 333 MHz
-     - Not obtained. The flow, its configuration and the RAM macro mapping are in place (``implementation.rst``), but neither the whole large build nor aly_qr alone finished synthesis in the time available (the large build holds about 1,055,000 bits of arrays and aly_qr alone reached 1.18 million generic gates). No slack figure exists yet.
+     - Every unit that finished synthesis meets the clock at the slow corner (``implementation.rst``), among them ``aly_idft`` (+947 ps). ``aly_qr`` and ``aly_mmse`` of the large build did not finish the flow's ABC mapping in the time available (``aly_mmse`` stopped after 58 minutes in ``aly_mmse_apply``), ``aly_kb_array`` and ``aly_white`` were not run, and no slack figure exists for them. The whole build is synthesized unit by unit, not as one netlist, so paths between units are timed only against the SDC's port delays.
 
 Failing tests
 -------------
@@ -52,18 +49,12 @@ Failing tests
 
    * - test
      - reason
-   * - job_dfts, job_abort_dfts, perf_target2_dfts (large build)
-     - DFT-spread is not built or modelled, so these tests fail at their first check.
+   * - job_dfts, job_abort_dfts, perf_target2_dfts, and dfts_lte_two_codewords, dfts_nr_256qam, dfts_sizes, dfts_prb_extremes, dfts_corners, dfts_scaling, dfts_abort, dfts_reset_traffic, dfts_mixed_traffic, dfts_perf_target2 (large build)
+     - The DFT-spread path is not wired, so the large build reports DFTS_EN as 0 and each test fails at its first check.
+   * - perf_target4 seeds 0 and 1 (large build)
+     - aly_idft cannot report its activity at the top level, so target 4 is not measured for it. The aly_kb and aly_qr figures meet the target.
    * - mutant M04 (aly_rd busy term)
-     - Survives job_random and job_paced. A wrong busy could let the gate of aly_rd close while a paced job waits for credit, which needs a test with long credit gaps and a short PM_IDLE.
-   * - mutant M09 (rounding of a Cholesky row in aly_mmse)
-     - Survives job_random and job_corners. The one-LSB rounding change is absorbed by later rounding in the cases run; no test yet shows it or proves it equivalent.
-   * - mutant M10 (reset value of a first-beat flag in aly_qr)
-     - Survives qr_random and qr_layers. The flag is read only together with its valid, which resets low, so the mutant appears equivalent, but no eqy proof has been run.
-   * - mutant M20 (busy term of an aly_kb level stage)
-     - Survives kb_random. The engine's busy output has other terms that stay high while a level holds vectors in the runs made, so the fault is not seen; a test that closes the engine gate while only one level is occupied would show it.
-   * - mutant M18 (reset state of the aly_pm gates)
-     - Survives job_light_load. Gates that start closed differ only in PM_STATUS during the first PM_IDLE cycles after reset, which no test reads.
+     - Survives. job_paced_credit shows that another busy term of aly_rd keeps its gate open while a paced job waits for credit. eqy proves 1,641 of 1,642 partitions of ``aly_rd_re`` equal, but the module's busy output differs from reset at step 2, and a proof at the scope of ``aly_rd`` did not finish because the miter could not be turned into an AIG.
 
 Weaknesses
 ----------
@@ -73,23 +64,29 @@ Weaknesses
 
    * - item
      - detail
+   * - operand isolation in aly_qr
+     - The cross sums and Gram entries of a column pair load on every active item, even when a column is beyond the job's layer count, against the isolation policy of ``units/aly_pm.rst``. The checker assertion that shows it (6,169 failures in large job_random seed 1) is compiled only with ``ALY_CHECK_QR_PAIRS`` defined, so the regular tests do not fail on it.
+   * - operand isolation in aly_mmse
+     - In the small build the column buffer of the Gram stage loads antenna lanes 4 to 7 on every column. The assertion is compiled only with ``ALY_CHECK_MMSE_ANTENNAS`` defined. The stages after the Gram products have no isolation checks.
+   * - aly_idft sub-bank accesses
+     - A sub-bank can be read and written in the same cycle at different rows. The sub-banks are one-read one-write RAMs, so this is legal for the macros, and the checker asserts distinct rows and at most one access per port. A design that never reads and writes one sub-bank in a cycle would need eight sub-banks and a new write schedule.
+   * - aly_qr flop count
+     - The aly_qr activity counter counts 42,630 flop bits, against 45,917 that Yosys finds outside the RAMs. The 3,287-bit difference is not traced, so aly_qr's target 4 figure may be slightly high or low.
+   * - aly_white solver time
+     - The solver takes up to 931 cycles per symbol (4 layers), so back-to-back small DFT-spread symbols that are not paced at air rate wait for it.
    * - high-SNR saturation
-     - Normalized samples saturate at 256 noise standard deviations. With NOISE_FLOOR too low, 4 × 8 256-QAM at K = 8 loses detection above about 36 dB per-layer SNR (bit error rate 0.006 at 36 dB and 0.149 at 42 dB in the bit-true model, against 0 in double precision). ``interface.rst`` tells you to set NOISE_FLOOR to cap the SNR at 30 dB, which removes the loss in the same model runs.
+     - Normalized samples saturate at 256 noise standard deviations. With NOISE_FLOOR too low, 4 × 8 256-QAM at K = 8 loses detection above about 36 dB per-layer SNR (bit error rate 0.006 at 36 dB and 0.149 at 42 dB in the bit-true model, against 0 in double precision). ``interface.rst`` tells you to set NOISE_FLOOR to cap the SNR at 30 dB, which removes the loss in the same model runs. The whitened DFT-spread channel has a relative error of about 3e-3 at 40 dB, which the same cap covers.
+   * - linear gain saturation
+     - ``gain_t`` saturates at 1 + SINR = 1,024, so linear and single-layer LLR magnitudes are capped above 30 dB post-equalization SINR. NR 1 × 3,240 on 8 antennas reaches that at about 21 dB per-antenna SNR. The signs are not affected.
    * - read-error flag of aborted jobs
      - An ABORTED record does not report an earlier read error in FLAGS[8], because the end-of-job marker carries a single status.
    * - rank-deficient channels in aly_mmse
      - With two nearly identical strong columns the bias and gain of those layers are coarse, limited by the reciprocal square root's error of about 2^−13. They stay bounded. The K-best path through aly_qr is not affected.
-   * - large flop arrays
-     - The result FIFO of aly_mmse (24,244 bits) and its column FIFO (9,240 bits) are flop FIFOs, not RAM macros.
-   * - single-layer DFT-spread rate
-     - aly_lin takes one item every 2 cycles, which will not carry single-layer DFT-spread samples at one per cycle.
+   * - flop arrays over 4,096 bits
+     - The parent stores of each K-best level stay in flops (5 × 2 × 1,168 bits per level), because the top-two selection reads every parent on every cycle. ``aly_white`` keeps its sample FIFOs (2 × 9 × 321 bits) in flops.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
-   * - K-best engine area
-     - Each engine holds about 400 kbit of flops (parent buffers and selection state of five interleaved vectors per level), read in parallel so they cannot move to RAM macros as they are. With aly_qr this makes synthesis very slow and the large build much bigger than its logic needs.
-   * - flop arrays over 4,096 bits
-     - Besides the aly_mmse FIFOs, the output FIFO of each engine (4 × 1,108 bits) and the level registers of aly_kb are flop arrays, against the rule that arrays over 4,096 bits map to macros.
    * - unit testbench coverage
      - The unit testbenches run the large build's parameters only, and aly_qr's runs hold ``gate_open`` high.
-   * - CI time
-     - ``make lint elab test mutants`` took 25 minutes in a fresh clone on 8 cores, against an aim of ten, mostly Verilator builds of the two top-level testbenches and of one copy per mutant.
+   * - mutant proof time
+     - The equivalence proof of mutant M10 (``dv/mutants/proofs/prove.sh``) takes about 13 minutes on one core, which ``make mutants`` runs every time.
