@@ -38,9 +38,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	scripts/run_tests.sh $(BUILD)/test
 
-# full-size synthesis and slow-corner timing, outside CI
+# full-size synthesis and slow-corner timing of every unit, outside CI
 synth:
-	scripts/synth.sh large $(BUILD)/syn
+	scripts/synth.sh large $(BUILD)/syn/large
+	scripts/synth.sh small $(BUILD)/syn/small
 
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants

@@ -1,40 +1,83 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing
-set -euo pipefail
+# Synthesis and slow-corner timing, unit by unit
+set -uo pipefail
 
 build=${1:-large}
-work=${2:-build/syn}
+work=${2:-build/syn/$build}
 shift $(($# < 2 ? $# : 2))
 root=$(cd "$(dirname "$0")/.." && pwd)
 
-# Synthesize the whole build unless units are named.
+# Synthesize every unit of the build unless tops are named. The K-best
+# array comes last because it takes longest.
 if [ $# -gt 0 ]; then
   tops=("$@")
-elif [ "$build" = small ]; then
-  tops=(aly_top_small)
 else
-  tops=(aly_top)
+  tops=(aly_cfg aly_pm aly_rd aly_wr aly_llr aly_lin aly_mmse aly_qr aly_kb_array)
 fi
 
+case $build in
+  large | small) ;;
+  *)
+    echo "synth: unknown build $build"
+    exit 2
+    ;;
+esac
 : "${FLOW_HOME:?set FLOW_HOME to the flow folder of OpenROAD-flow-scripts}"
 export TMPDIR=/tmp
 export NUM_CORES=${NUM_CORES:-2}
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
+summary=$work/summary.txt
+failed=0
+
+# count multipliers and flop bits of the elaborated unit, before mapping
+census() {
+  local top=$1 reports=$2
+  local flow=(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD="$build" ALY_TOP="$top")
+  local sources params libs args
+  sources=$(cd "$work" && "${flow[@]}" print-VERILOG_FILES | sed -n 's/^VERILOG_FILES: //p')
+  params=$(cd "$work" && "${flow[@]}" print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')
+  libs=$(cd "$work" && "${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | tr ' ' '\n' | grep -E "SEQ|fake" | tr '\n' ' ')
+  args=""
+  set -- $params
+  while [ $# -ge 2 ]; do
+    args="$args -G $1=$2"
+    shift 2
+  done
+  yosys -q -l "$reports/census.log" -p "
+      read_liberty -lib $libs;
+      read_slang -DALY_ASAP7 -DSYNTHESIS --ignore-assertions --no-implicit-memories --keep-hierarchy --top $top $args $sources;
+      hierarchy -top $top;
+      proc; opt_clean; wreduce; opt -fast; wreduce; opt_clean;
+      json -o $reports/census.json" >/dev/null &&
+    python3 "$root/syn/census.py" "$reports/census.json" "$top" >"$reports/census.txt"
+}
 
 for top in "${tops[@]}"; do
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD="$build" ALY_TOP="$top")
   results=$work/results/asap7/${build}_$top/base
   reports=$work/reports/asap7/${build}_$top/base
+  mkdir -p "$reports"
+  start=$(date +%s)
+
+  # multipliers and flop bits from a quick coarse pass
+  echo "synth: $build build, top $top, census"
+  if ! census "$top" "$reports"; then
+    echo "synth: census FAILED for $top, see $reports/census.log"
+    failed=$((failed + 1))
+    continue
+  fi
+  head -n 1 "$reports/census.txt"
 
   # run the stock flow up to the synthesized database
   echo "synth: $build build, top $top, log in $work/synth_$top.log"
   if ! (cd "$work" && ulimit -v 12000000 && "${flow[@]}" synth) >"$work/synth_$top.log" 2>&1; then
     echo "synth: flow FAILED for $top"
     tail -20 "$work/synth_$top.log"
-    exit 1
+    failed=$((failed + 1))
+    continue
   fi
-  grep -E "Chip area|cells" "$reports/synth_stat.txt" | tail -3 || true
+  grep -E "Chip area|cells$" "$reports/synth_stat.txt" | tail -2 || true
 
   # load the netlist at the slow corner
   libs=$(cd "$work" && "${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
@@ -46,42 +89,59 @@ for top in "${tops[@]}"; do
     echo "read_sdc $root/syn/constraint.sdc"
   } >"$script"
 
-  # report the worst paths of each unit, named by its instance
   # Time data pins only, because the reset tree is not buffered before
   # placement and its recovery checks would hide the logic paths.
   cat >>"$script" <<'TCL'
 set sta_recovery_removal_checks_enabled 0
-report_wns
-report_tns
+report_worst_slack -max -digits 1
+report_tns -digits 1
+
+# group an endpoint by its top-level instance, or by its register name
+proc endpoint_group {pin} {
+  if {[string first / $pin] < 0} {
+    return ports
+  }
+  regsub {/[^/]*$} $pin {} name
+  regsub {^\\} $name {} name
+  if {[regexp {^([^/]+)/} $name -> head]} {
+    return $head
+  }
+  if {[regexp {^([^.]+)\.} $name -> head]} {
+    return $head
+  }
+  regsub {\$.*$} $name {} name
+  regsub {(\[[0-9]+\])+$} $name {} name
+  return $name
+}
+
+# worst path and failing endpoint count of every group
 set worst [dict create]
 set count [dict create]
-foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
+set total [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack] {
   set end [get_full_name [get_property $path endpoint]]
   set start [get_full_name [get_property $path startpoint]]
   set slack [get_property $path slack]
-  set unit ports
-  if {[string first / $end] >= 0} {
-    regexp {^\\?([^/.]+)} $end -> unit
+  set group [endpoint_group $end]
+  if {![dict exists $total $group]} {
+    dict set total $group 0
+    dict set count $group 0
+    dict set worst $group [list $slack $start $end]
   }
-  if {![dict exists $count $unit]} {
-    dict set count $unit 0
-  }
+  dict incr total $group
   if {$slack < 0} {
-    dict incr count $unit
-  }
-  if {![dict exists $worst $unit] || [llength [dict get $worst $unit]] < 3} {
-    dict lappend worst $unit [list $slack $start $end]
+    dict incr count $group
   }
 }
-puts "unit worst_slack_ps failing_endpoints"
-dict for {unit paths} $worst {
-  puts [format "  %-16s %10.1f %8d" $unit [lindex $paths 0 0] [dict get $count $unit]]
+puts "group worst_slack_ps failing_endpoints endpoints"
+dict for {group entry} $worst {
+  puts [format "  %-36s %10.1f %8d %8d" $group [lindex $entry 0] [dict get $count $group] [dict get $total $group]]
 }
-dict for {unit paths} $worst {
-  foreach entry $paths {
-    puts "path $unit [lindex $entry 0] from [lindex $entry 1] to [lindex $entry 2]"
-    report_checks -path_delay max -to [lindex $entry 2] -format full -digits 1
-  }
+
+# full report of the worst path of each group
+dict for {group entry} $worst {
+  puts "path $group [format %.1f [lindex $entry 0]] from [lindex $entry 1] to [lindex $entry 2]"
+  report_checks -path_delay max -from [lindex $entry 1] -to [lindex $entry 2] -format full -digits 1
 }
 TCL
 
@@ -90,8 +150,29 @@ TCL
   if ! sta -no_init -no_splash -exit "$script" >"$reports/timing_wc.txt" 2>&1; then
     echo "synth: timing FAILED for $top"
     tail -20 "$reports/timing_wc.txt"
-    exit 1
+    failed=$((failed + 1))
+    continue
   fi
-  grep -E "^(wns|tns|unit|  [a-z_])" "$reports/timing_wc.txt" || true
+  sed -n '/^group /,/^path /p' "$reports/timing_wc.txt" | grep -v "^path " | head -40
+
+  # one summary line per unit: cells, area, flop bits, macros, multipliers, slack
+  cells=$(awk '$NF == "cells" {print $1; exit}' "$reports/synth_stat.txt")
+  area=$(sed -n "s/^ *Chip area for module .*: //p" "$reports/synth_stat.txt" | tail -n 1)
+  flops=$(awk '$NF ~ /^(DFF|ASYNC_DFF|SDF|DHL|DLL)/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
+  macros=$(awk '$NF ~ /^fake/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
+  multipliers=$(sed -n 's/^census: .*, \([0-9]*\) multipliers.*/\1/p' "$reports/census.txt")
+  wns=$(sed -n 's/^worst slack max //p' "$reports/timing_wc.txt" | head -n 1)
+  minutes=$((($(date +%s) - start) / 60))
+  sed -i "/^$build $top /d" "$summary" 2>/dev/null || true
+  printf "%s %s cells %s area %s flop_bits %s macros %s multipliers %s worst_slack_ps %s minutes %s\n" \
+    "$build" "$top" "$cells" "$area" "$flops" "$macros" "$multipliers" "$wns" "$minutes" >>"$summary"
+  tail -n 1 "$summary"
   echo "synth: report in $reports/timing_wc.txt"
 done
+
+echo "synth: summary in $summary"
+cat "$summary" 2>/dev/null
+if [ "$failed" -ne 0 ]; then
+  echo "synth: $failed tops FAILED"
+  exit 1
+fi

@@ -16,6 +16,14 @@ export VERILOG_FILES = $(ALY_SOURCES)
 export VERILOG_DEFINES = -DALY_ASAP7
 export SDC_FILE = $(ALY_SYN_DIR)/constraint.sdc
 export SYNTH_ARGS = -noabc
+
+# Parameters of the build, given to whichever top is synthesized. A unit top
+# takes the ones it declares, and slang ignores the rest.
+ALY_PARAMS_large = NUM_LAYERS 4 NUM_ANTENNAS 8 NUM_ENGINES 2 KBEST_MAX 16 PRB_LIMIT 273 DFTS_EN 0
+ALY_PARAMS_small = NUM_LAYERS 2 NUM_ANTENNAS 4 NUM_ENGINES 1 KBEST_MAX 8 PRB_LIMIT 106 DFTS_EN 0
+ifneq ($(ALY_TOP),aly_top_small)
+export VERILOG_TOP_PARAMS = $(ALY_PARAMS_$(ALY_BUILD))
+endif
 export ADDER_MAP_FILE :=
 
 # Infer memories only where asked, so unpacked flop arrays inside the units
@@ -24,12 +32,11 @@ export ADDER_MAP_FILE :=
 # 4,096 bits in macros.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
 
-# Keep large modules of a whole build as hierarchy, so area and timing can
-# be read per unit. A single unit is synthesized flat.
-ifneq ($(filter aly_top aly_top_small,$(ALY_TOP)),)
+# Keep large modules as hierarchy, so area and timing can be read per
+# submodule and the mapper works on one module at a time. Smaller modules
+# are flattened into their parent.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
-endif
 
 # register-file and SRAM macros used by the RAM wrappers
 ALY_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32
