@@ -6,6 +6,7 @@ rtl/kb/aly_kb_pkg.sv
 rtl/wr/aly_wr_pkg.sv
 rtl/common/aly_clock_gate.sv
 rtl/common/aly_fifo.sv
+rtl/common/aly_fifo_ram.sv
 rtl/common/aly_ram_1p.sv
 rtl/common/aly_ram_1r1w.sv
 rtl/common/aly_reset_sync.sv

@@ -36,7 +36,8 @@ Structure
      - contents
    * - ``aly_mmse``
      - stream control, group spacing, result reservations, marker delay
-       line, column, result and output FIFOs, ``busy``
+       line, column and result FIFOs (``aly_fifo_ram``), output FIFO,
+       ``busy``
    * - ``aly_mmse_gram``
      - column registers, two inner-product units, Gram matrix, capture of
        a finished matrix into the first step
@@ -174,6 +175,8 @@ Latency and buffers
      - floor(j/2) + 1 issue cycles, then 12 + 9 · ``NUM_LAYERS`` cycles (50 for the large build at j = 3)
    * - channel marker accepted to result FIFO
      - 12 + 9 · ``NUM_LAYERS`` cycles
+   * - result written to the head of an empty result FIFO
+     - 2 cycles
    * - RE accepted to ``mmse_lin_valid``
      - 8 cycles when the output FIFO is empty
    * - group rate
@@ -190,6 +193,17 @@ Latency and buffers
 The projection multipliers serve the lower half of the antennas in the
 first cycle of an RE and the upper half in the second, which is why items
 are taken at most every other cycle.
+
+The column and result FIFOs are ``aly_fifo_ram`` instances, so their
+storage sits in ``aly_ram_1r1w`` and maps to register-file macros (11 × 2,204
+and 8 × 1,155 bits in the large build). The head entry is held in the RAM's
+output register and stays counted until it is popped. A pop that leaves
+another entry reads it in the same cycle, so a full FIFO still delivers one
+entry per cycle, but an entry written into an empty FIFO reaches the head
+one cycle later than in a flop FIFO. The weight stage reads the column FIFO
+at least 24 cycles after the push, so that FIFO adds no delay, and the
+first RE of a group waits one cycle longer only when it finds the result
+FIFO empty. The group and RE rates do not change.
 
 The result FIFO depth follows Little's law. When the REs keep up, a group
 holds its reservation for the 54 cycles from its first column to the result

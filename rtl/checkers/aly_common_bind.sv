@@ -15,6 +15,22 @@ bind aly_fifo aly_fifo_checker #(
     .count    (count)
 );
 
+bind aly_fifo_ram aly_fifo_checker #(
+    .WIDTH        (WIDTH),
+    .DEPTH        (DEPTH),
+    .HEAD_REGISTER(1'b1)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
 bind aly_stream_fork aly_stream_fork_checker #(
     .WIDTH(WIDTH)
 ) u_checker (

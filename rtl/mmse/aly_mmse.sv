@@ -185,7 +185,7 @@ module aly_mmse
   // channel columns wait here for the weight stage
   assign columns_push = final_issue;
 
-  aly_fifo #(
+  aly_fifo_ram #(
       .WIDTH($bits(columns_t)),
       .DEPTH(COLUMNS_DEPTH)
   ) u_columns_fifo (
@@ -267,7 +267,7 @@ module aly_mmse
 
   assign result_push = finish_push || marker_valid_q[PIPE_LATENCY-1];
 
-  aly_fifo #(
+  aly_fifo_ram #(
       .WIDTH($bits(group_result_t)),
       .DEPTH(RESULT_DEPTH)
   ) u_result_fifo (
