@@ -10,7 +10,19 @@ IFS=$'\t' read -r _ unit kind file old new test <<< "$row"
 copy=$work/$id
 rm -rf "$copy"
 mkdir -p "$copy"
-cp -r rtl dv sw scripts "$copy"/
+cp -a rtl dv sw scripts "$copy"/
+
+# Start a top-level mutant from the clean testbench build, so make
+# recompiles only the generated files that the fault changes.
+read -r test_kind test_build _ <<< "$test"
+seed=${ALY_MUTANT_SEED:-build/top}/$test_build
+if [ "$test_kind" = top ] && [ -x "$seed/Valy_top" ]; then
+  mkdir -p "$copy/build/top"
+  cp -a "$seed" "$copy/build/top/$test_build"
+  rm -rf "$copy/build/top/$test_build/logs"
+  ALY_REUSE=$(cd "$seed" && pwd)
+  export ALY_REUSE
+fi
 
 # apply the fault to the first line equal to the old text, in the copy only
 if ! OLD="$old" NEW="$new" python3 - "$copy/$file" <<'PY'
@@ -30,6 +42,7 @@ then
 fi
 
 echo "mutant $id ($unit $kind): running $test"
+begin=$(date +%s)
 if (cd "$copy" && ALY_BUILD_JOBS=2 scripts/run_one.sh "$test") > "$copy/run.log" 2>&1; then
   echo "mutant $id: SURVIVED"
   echo "survived" > "$work/$id.result"
@@ -40,3 +53,4 @@ else
   echo "mutant $id: killed"
   echo "killed" > "$work/$id.result"
 fi
+echo "mutant $id: took $(($(date +%s) - begin)) s"

@@ -4,11 +4,25 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 work=${1:-build/mutants}
-parallel=${MUTANT_JOBS:-3}
+cores=${ALY_BUILD_JOBS:-$(nproc)}
+parallel=${MUTANT_JOBS:-$(((cores + 1) / 2))}
 table=dv/mutants/table.tsv
 active=dv/mutants/active.txt
 mkdir -p "$work"
 rm -f "$work"/*.result
+begin=$(date +%s)
+
+# Every top-level mutant starts from the clean testbench of its build, which
+# the test suite leaves in build/top. Build it here if it is missing.
+for build in $(tail -n +2 "$table" | cut -f7 | awk '$1 == "top" {print $2}' | sort -u); do
+  if [ ! -x "build/top/$build/Valy_top" ]; then
+    echo "mutants: building the clean $build testbench"
+    ALY_BUILD_JOBS=$cores dv/tb/top/build.sh "$build" >"$work/clean_$build.log" 2>&1 ||
+      echo "mutants: clean $build build failed, mutants build from scratch"
+  fi
+done
+export ALY_MUTANT_SEED
+ALY_MUTANT_SEED=$(pwd)/build/top
 
 # run the active rows, a few at a time
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
@@ -41,5 +55,6 @@ if [ "$waived" -gt 2 ]; then
 fi
 broken=$(cat "$work"/*.result 2>/dev/null | grep -c "^broken" || true)
 echo "mutants: $killed killed, $waived waived, $known known survivors, $survived survived, $broken not built or not applied"
+echo "mutants: took $(($(date +%s) - begin)) s"
 echo "$((killed + waived)) passed, $((survived + broken)) failed"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

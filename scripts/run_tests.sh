@@ -10,13 +10,29 @@ passed=0
 failed=0
 known_failed=0
 
-# run one suite, then take its summary and check its FAIL lines against the known list
-suite() {
+# Suites run side by side. The two top-level testbench builds dominate, so
+# each build and each set of top-level runs gets half of the cores.
+cores=${ALY_BUILD_JOBS:-2}
+half=$(((cores + 1) / 2))
+
+# start one suite in the background; its log gets its output and run time
+start_suite() {
   local name=$1
   shift
+  echo "test: suite $name started"
+  (
+    begin=$(date +%s)
+    "$@" >"$out/$name.log" 2>&1
+    echo "suite $name exit $? after $(($(date +%s) - begin)) s" >"$out/$name.time"
+  ) &
+}
+
+# take a finished suite's summary and check its FAIL lines against the known list
+collect() {
+  local name=$1
   local log=$out/$name.log
-  echo "test: suite $name"
-  "$@" 2>&1 | tee "$log" | grep -E "^(PASS|FAIL|building|running)" || true
+  grep -E "^(PASS|FAIL|building|running)" "$log"
+  echo "test: $(cat "$out/$name.time" 2>/dev/null || echo "suite $name left no time")"
   local summary
   summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [ -z "$summary" ]; then
@@ -45,11 +61,20 @@ suite() {
   fi
 }
 
-suite model dv/tests/model/run.sh
-suite unit dv/tb/run_unit_tests.sh
-suite target3 python3 dv/tests/target3/run.py
-suite top_large bash -c "dv/tb/top/build.sh large && dv/tb/top/run_tests.sh large" 
-suite top_small bash -c "dv/tb/top/build.sh small && dv/tb/top/run_tests.sh small"
+rm -f "$out"/*.time
+start_suite top_large env ALY_BUILD_JOBS=$half ALY_TEST_JOBS=$half \
+  bash -c "dv/tb/top/build.sh large && dv/tb/top/run_tests.sh large"
+start_suite top_small env ALY_BUILD_JOBS=$half ALY_TEST_JOBS=$half \
+  bash -c "dv/tb/top/build.sh small && dv/tb/top/run_tests.sh small"
+start_suite unit env ALY_BUILD_JOBS=$half dv/tb/run_unit_tests.sh
+start_suite model dv/tests/model/run.sh
+start_suite target3 python3 dv/tests/target3/run.py
+wait
+
+for name in model unit target3 top_large top_small; do
+  echo "test: suite $name"
+  collect "$name"
+done
 
 echo "test: $known_failed known failures, listed in doc/known_issues.rst"
 echo "$passed passed, $failed failed"

@@ -39,7 +39,7 @@ out=${ALY_OUT:-build/top/$build}
 
 mkdir -p "$out"
 echo "building $build testbench ($top) into $out"
-verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
+verilator --cc --exe --assert -DALY_ASSERT \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -f "$filelist" -f "$checkers" --top-module "$top" --prefix Valy_top $params \
   -CFLAGS "-O2 -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \
@@ -47,3 +47,16 @@ verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
   dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
   dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
   dv/tb/top/tb_perf_tests.cpp $model
+
+# Generated files equal to those of ALY_REUSE, an earlier build of this
+# testbench copied into the output folder, keep its timestamps, so make
+# recompiles only the files that changed.
+if [ -n "${ALY_REUSE:-}" ]; then
+  for file in "$out"/*.cpp "$out"/*.h "$out"/*.mk; do
+    previous=$ALY_REUSE/$(basename "$file")
+    if cmp -s "$file" "$previous"; then
+      touch -r "$previous" "$file"
+    fi
+  done
+fi
+make -C "$out" -f Valy_top.mk -j "${ALY_BUILD_JOBS:-2}"

@@ -5,35 +5,61 @@ pattern=${2:-.}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 binary=$root/build/top/$build/Valy_top
 logs=$root/build/top/$build/logs
+jobs=${ALY_TEST_JOBS:-1}
 mkdir -p "$logs"
+
+# run one test on one seed and leave its result line next to its log
+if [ "$pattern" = --run ]; then
+  test=$3
+  seed=$4
+  log=$logs/${test}_$seed.log
+  if [ -x "$binary" ]; then
+    timeout 3600 "$binary" +test="$test" +seed="$seed" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+    status=$?
+  else
+    echo "testbench binary $binary not built" > "$log"
+    status=1
+  fi
+  if [ $status -eq 0 ]; then
+    line="PASS $build $test $seed"
+  else
+    reason=$(sed -n 's/^FAIL [^:]*: //p' "$log" | head -n 1)
+    line="FAIL $build $test $seed: ${reason:-$(tail -n 1 "$log")}"
+  fi
+  echo "$line" > "$logs/${test}_$seed.result"
+  echo "$line"
+  exit 0
+fi
+
+# every listed seed of every test that applies to this build
+list() {
+  while read -r target test seeds; do
+    case $target in ''|\#*) continue ;; esac
+    [ "$target" = both ] || [ "$target" = "$build" ] || continue
+    echo "$test" | grep -q -- "$pattern" || continue
+    for seed in $seeds; do
+      echo "$test $seed"
+    done
+  done < "$root/dv/tb/top/tests.txt"
+}
+
+# run up to ALY_TEST_JOBS tests at once
+rm -f "$logs"/*.result
+list | xargs -P "$jobs" -L 1 "$0" "$build" --run
+
+# one result per listed run
 passed=0
 failed=0
-
-# run every listed seed of every test that applies to this build
-while read -r target test seeds; do
-  case $target in ''|\#*) continue ;; esac
-  [ "$target" = both ] || [ "$target" = "$build" ] || continue
-  echo "$test" | grep -q -- "$pattern" || continue
-  for seed in $seeds; do
-    log=$logs/${test}_$seed.log
-    if [ -x "$binary" ]; then
-      timeout 3600 "$binary" +test="$test" +seed="$seed" \
-        +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
-      status=$?
-    else
-      echo "testbench binary $binary not built" > "$log"
-      status=1
-    fi
-    if [ $status -eq 0 ]; then
-      passed=$((passed + 1))
-      echo "PASS $build $test $seed"
-    else
-      failed=$((failed + 1))
-      reason=$(sed -n 's/^FAIL [^:]*: //p' "$log" | head -n 1)
-      echo "FAIL $build $test $seed: ${reason:-$(tail -n 1 "$log")}"
-    fi
-  done
-done < "$root/dv/tb/top/tests.txt"
+for run in $(list | tr ' ' '_'); do
+  result=$logs/$run.result
+  if grep -q "^PASS" "$result" 2>/dev/null; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    [ -f "$result" ] || echo "FAIL $build $run: no result"
+  fi
+done
 
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
