@@ -4,29 +4,64 @@ Implementation
 Synthesis
 ---------
 
-The large build is synthesized by the stock OpenROAD flow on the ASAP7 PDK
-and then timed at the slow corner (WC) with OpenSTA against the 3.0 ns clock
-of ``syn/constraint.sdc``. You run it from the repository root:
+Each unit is synthesized on its own by the stock OpenROAD flow on the ASAP7
+PDK and timed at the slow corner (WC) with OpenSTA against the 3.0 ns clock
+of ``syn/constraint.sdc``. A whole build is not synthesized as one netlist,
+because it is too large for one flow run on a 24 GB machine. You run every
+unit of both builds from the repository root:
 
 .. code-block:: sh
 
    export FLOW_HOME=<OpenROAD-flow-scripts>/flow
    make synth
 
-``make synth`` calls ``scripts/synth.sh``, which runs
-``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk synth`` in a work
-folder under ``build/`` and then times the netlist. The script takes the
-build, the work folder and, optionally, a list of top modules, so a single
-unit can be synthesized from the same configuration and constraints:
+``make synth`` calls ``scripts/synth.sh`` once per build. The script takes
+the build, a work folder and, optionally, the units to synthesize, so you
+can repeat a single unit:
 
 .. code-block:: sh
 
-   NUM_CORES=2 scripts/synth.sh large build/syn aly_qr
+   NUM_CORES=2 scripts/synth.sh large build/syn/large aly_qr
 
-Every output (netlists, logs, reports) stays in the work folder. The flow
-log is ``synth_<top>.log``, the cell and area report is
-``reports/asap7/<build>_<top>/base/synth_stat.txt`` and the timing report is
-``timing_wc.txt`` next to it.
+Without named units it runs ``aly_cfg``, ``aly_pm``, ``aly_rd``,
+``aly_wr``, ``aly_llr``, ``aly_lin``, ``aly_mmse``, ``aly_qr`` and
+``aly_kb_array`` in turn, and a unit that fails does not stop the others.
+Every unit is synthesized from the same ``syn/config.mk`` and timed with
+the same SDC, so its ports carry the chip's port delays: 600 ps of input
+delay and 600 ps of output delay. A path that leaves one unit and enters
+another is therefore budgeted as two halves of at most 2.3 ns each, and the
+glue of ``aly_top`` (reset synchronizer, stream forks, clock gates) is not
+synthesized on its own.
+
+For every unit the script first runs a quick coarse Yosys pass (read,
+``proc``, ``opt``, ``wreduce``) and ``syn/census.py`` lists its multipliers
+and flop bits by source line. The flow then synthesizes the unit, and
+OpenSTA reports its slack. Each unit leaves these files in the work folder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``synth_<top>.log``
+     - flow log
+   * - ``reports/asap7/<build>_<top>/base/census.txt``
+     - multipliers with operand widths, largest flop groups
+   * - ``reports/asap7/<build>_<top>/base/synth_stat.txt``
+     - cells, area and macros
+   * - ``reports/asap7/<build>_<top>/base/timing_wc.txt``
+     - worst slack, then one line per endpoint group with its worst slack,
+       failing and total endpoints, then the full worst path of each group
+   * - ``summary.txt``
+     - one line per unit: cells, area, flop bits, macros, multipliers,
+       worst slack and run time
+
+An endpoint group is the top-level instance that holds the endpoint, or,
+for a register at the unit's top level, the register name without its bit
+index. Output ports form the group ``ports``.
+
+``ALY_CENSUS_ONLY=1`` stops after the census, which takes seconds per unit
+and is the quickest way to check the multiplier count of a change.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -37,16 +72,45 @@ library clock gate and the RAM macros in the wrappers. Synthesis runs with
 ``-noabc`` in the generic script, and the flow then maps the netlist with its
 own ABC script.
 
-The slang frontend is given ``--no-implicit-memories``. Unpacked arrays inside
-the units (the K-best level and list registers, the flop FIFOs) are therefore
-synthesized as registers and not as inferred memories, which the flow would
-refuse above 4,096 bits. Note that this also hides a flop array over 4,096
-bits that should have been a RAM, so such arrays are listed under
-`Open issues`_.
+The build's parameters are passed to whichever top is synthesized, through
+``VERILOG_TOP_PARAMS``:
 
-Large modules are kept as hierarchy (``SYNTH_HIERARCHICAL`` with a minimum of
-10,000 gate equivalents), so area and paths can be read per unit. Smaller
-units are flattened into the top level.
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``NUM_LAYERS``
+     - ``NUM_ANTENNAS``
+     - ``NUM_ENGINES``
+     - ``KBEST_MAX``
+     - ``PRB_LIMIT``
+     - ``DFTS_EN``
+   * - large
+     - 4
+     - 8
+     - 2
+     - 16
+     - 273
+     - 0
+   * - small
+     - 2
+     - 4
+     - 1
+     - 8
+     - 106
+     - 0
+
+A unit takes the parameters it declares, and slang ignores the others.
+
+The slang frontend is given ``--no-implicit-memories``. Unpacked arrays inside
+the units are therefore synthesized as registers and not as inferred
+memories, which the flow would refuse above 4,096 bits. Note that this also
+hides a flop array over 4,096 bits that should have been a RAM, so the
+census lists the largest flop groups of every unit.
+
+Modules of more than 10,000 gate equivalents are kept as hierarchy
+(``SYNTH_HIERARCHICAL``), so area can be read per submodule and ABC maps
+one module at a time. Smaller modules are flattened into their parent.
 
 Before placement the reset tree is not buffered, so the timing script
 disables recovery and removal checks and times data pins only. The SDC
@@ -64,6 +128,14 @@ wrapper uses ``fakeram7_256x32``. Tiles are placed side by side for width and
 stacked for depth. Only the addressed bank is enabled, and a register loaded
 on each read steers the output multiplexer. The write mask is tied high.
 Smaller instances keep the behavioural model and become flops.
+
+``aly_fifo_ram`` is a FIFO with the ports of ``aly_fifo`` whose storage is an
+``aly_ram_1r1w``. Its head entry sits in the RAM's output register, so an
+entry written into an empty FIFO is visible one cycle later than in
+``aly_fifo``, and a pop that leaves another entry reads it in the same
+cycle. Every FIFO over 4,096 bits uses it.
+
+The macros of the large build outside ``aly_kb_array`` are:
 
 .. list-table::
    :header-rows: 1
@@ -84,18 +156,24 @@ Smaller instances keep the behavioural model and become flops.
      - 1R1W
      - 18 × 384
      - 9 ``fakeregfile_32x46`` each
-   * - ``u_kb_array.u_dispatch.u_order.u_ram``
-     - 1R1W
-     - 256 × 55
-     - 2 ``fakeregfile_128x64`` (two banks)
+   * - ``u_mmse.u_result_fifo.u_ram``
+     - 1R1W (``aly_fifo_ram``)
+     - 11 × 2,204
+     - 48 ``fakeregfile_32x46``
+   * - ``u_mmse.u_columns_fifo.u_ram``
+     - 1R1W (``aly_fifo_ram``)
+     - 8 × 1,155
+     - 26 ``fakeregfile_32x46``
    * - ``u_wr.u_packer0.u_beat_ram``, ``u_wr.u_packer1.u_beat_ram``
      - 1R1W
-     - 32 × 288
-     - 7 ``fakeregfile_32x46`` each
+     - 32 × 266
+     - 6 ``fakeregfile_32x46`` each
    * - ``u_cfg.u_ring.g_bank[0..1].u_ram``
      - one port
      - 256 × 32
      - 1 ``fakeram7_256x32`` each
+
+The RAMs of the K-best engines are listed in ``units/aly_kb.rst``.
 
 The platform provides LEF and Liberty views of these macros but no
 simulation model, and the flow needs none. The wrappers assume that a macro
@@ -107,68 +185,256 @@ wrappers does the same.
 Results
 ~~~~~~~
 
-No synthesis run has completed yet, so no cell count, area or slack is
-reported here. The table gives the state of each run of ``make synth`` and
-of ``scripts/synth.sh`` with one unit named.
+The table gives every unit run so far, with cells, area and macros from
+``synth_stat.txt``, flop bits as the flop cells of the netlist, multipliers
+from the census and the worst setup slack at the slow corner. The units
+marked with the first command were run from the previous version of
+``scripts/synth.sh``, which synthesized the unit flat with its default
+parameters. Those equal the large build's, except that ``aly_cfg`` was run
+with ``DFTS_EN`` = 1.
 
 .. list-table::
    :header-rows: 1
 
-   * - top
+   * - unit
+     - build
+     - cells
+     - area (µm²)
+     - flop bits
+     - macros
+     - multipliers
+     - worst slack (ps)
      - command
-     - state
-   * - ``aly_top`` (large build)
-     - ``make synth``
-     - stopped after 30 minutes in the first coarse Yosys pass, before memory
-       mapping and technology mapping
-   * - ``aly_qr``
-     - ``scripts/synth.sh large build/syn aly_qr``
-     - passed the memory check and reached 1.18 million generic gates in
-       25 minutes, then was stopped after 34 minutes in the ABC mapping
-   * - ``aly_cfg``, ``aly_rd``, ``aly_mmse``, ``aly_lin``, ``aly_kb``,
-       ``aly_kb_array``, ``aly_llr``, ``aly_wr``, ``aly_pm``
-     - ``scripts/synth.sh large build/syn <unit>``
-     - not run
+   * - ``aly_cfg``
+     - large
+     - 12,584
+     - 2,695
+     - 3,210
+     - 2
+     - 0
+     - +1,444
+     - ``scripts/synth.sh large <work> aly_cfg aly_rd aly_wr aly_llr aly_lin``
+   * - ``aly_rd``
+     - large
+     - 133,528
+     - 17,847
+     - 7,582
+     - 8
+     - 42
+     - +937
+     - as above
+   * - ``aly_wr``
+     - large
+     - 26,257
+     - 4,338
+     - 3,584
+     - 12
+     - 2
+     - +1,578
+     - as above
+   * - ``aly_llr``
+     - large
+     - 108,014
+     - 13,056
+     - 8,133
+     - 0
+     - 32
+     - +1,247
+     - as above
+   * - ``aly_lin``
+     - large
+     - 148,570
+     - 17,970
+     - 6,043
+     - 0
+     - 72
+     - +861
+     - as above
+   * - ``aly_pm``
+     - large
+     - 1,841
+     - 217
+     - 137
+     - 0
+     - 0
+     - +760
+     - ``scripts/synth.sh large build/syn/large aly_pm``
 
-The runtime follows from the size of the elaborated design. Yosys reads the
-large build as 223,556 coarse cells and 1,055,630 bits of unpacked arrays, of
-which most are the K-best level registers. The first coarse pass alone
-takes over 30 minutes, and the hierarchical mode repeats it, so you should
-start a whole-build run on a machine of its own and expect it to take well
-over an hour.
+Every unit in the table meets the 3.0 ns clock at the slow corner, so no
+RTL has been changed for timing, and the SDC holds no exception besides the
+reset input. The large build's ``aly_mmse`` and ``aly_qr`` were still in
+ABC mapping when this table was written. ``aly_kb_array`` and the small
+build's units have not been run.
+
+Multipliers
+~~~~~~~~~~~
+
+The census of ``scripts/synth.sh`` counts 1,256 multipliers in the large
+build and 350 in the small build, after ``wreduce``. A multiplier by a
+constant is folded before the count. The table lists the large build's
+multipliers by use. Duty is the fraction of cycles in which a multiplier
+takes new operands when its unit runs at full rate: one group per 6 cycles
+in ``aly_qr`` and ``aly_mmse``, one RE per 2 cycles in the RE paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - count
+     - operand widths
+     - use
+     - duty
+   * - ``aly_rd``
+     - 32
+     - 16 × 18
+     - sample normalization
+     - 1 (one beat per cycle)
+   * - ``aly_rd``
+     - 3
+     - 16 × 16 to 18 × 16
+     - ``aly_rsqrt`` of the noise floor
+     - once per job
+   * - ``aly_rd``
+     - 7
+     - 9 × 2 to 11 × 3
+     - address arithmetic
+     - once per burst
+   * - ``aly_wr``
+     - 2
+     - 3 × 4, 4 × 5
+     - address arithmetic
+     - once per record
+   * - ``aly_llr``
+     - 32
+     - 19 × 9
+     - LLR scale
+     - 1
+   * - ``aly_lin``
+     - 72
+     - 34 × 2 to 27 × 26
+     - constellation scaling, slicer thresholds, distance terms
+     - 1/2
+   * - ``aly_mmse``
+     - 64
+     - 18 × 18
+     - Gram inner products
+     - 1
+   * - ``aly_mmse``
+     - 80
+     - 18 × 26
+     - weights B, one antenna pair per cycle
+     - 4/6
+   * - ``aly_mmse``
+     - 64
+     - 24 × 18
+     - projection u = B^H ỹ, half the antennas per cycle
+     - 1
+   * - ``aly_mmse``
+     - 40
+     - 26 × 26
+     - equalization x̂ = V u
+     - 1/2
+   * - ``aly_mmse``
+     - 80
+     - 25 × 18 to 41 × 18, 25 × 25, 26 × 25
+     - Cholesky steps: row and inverse scaling, Schur and inverse updates
+     - 1/6
+   * - ``aly_mmse``
+     - 20
+     - 26 × 26
+     - squared magnitudes of V for the diagonal of G^−1
+     - 1/6
+   * - ``aly_mmse``
+     - 20
+     - 16 × 16 to 18 × 17
+     - four ``aly_rsqrt`` and four ``aly_recip``
+     - 1/6
+   * - ``aly_qr``
+     - 120
+     - 24 × 24
+     - Gram accumulation of the steps
+     - 1 (one beat per cycle)
+   * - ``aly_qr``
+     - 64
+     - 24 × 18
+     - unit vectors q = a / ‖a‖ and the column updates a − r q
+     - 1
+   * - ``aly_qr``
+     - 64
+     - 18 × 18
+     - rotation Q1^H ỹ, half the antennas per cycle
+     - 1
+   * - ``aly_qr``
+     - 16
+     - 40 × 17, 41 × 18
+     - scaling of the diagonal and of the projections by 1/‖a‖
+     - 1/6
+   * - ``aly_qr``
+     - 12
+     - 16 × 16 to 18 × 16
+     - four ``aly_rsqrt``
+     - 1/6
+   * - ``aly_kb_array``
+     - 240
+     - 24 × 5
+     - interference terms R_off · s and child residuals
+     - 1 (one slot per cycle)
+   * - ``aly_kb_array``
+     - 64
+     - 24 × 3, 24 × 4
+     - midpoints 2k · R_ii of the slicer
+     - 1
+   * - ``aly_kb_array``
+     - 112
+     - 21 × 21
+     - squared residual magnitudes
+     - 1
+   * - ``aly_kb_array``
+     - 32
+     - 20 × 17
+     - scaling of R by the constellation constant
+     - once per vector
+   * - ``aly_kb_array``
+     - 16
+     - 5 × 5
+     - child count of a launch
+     - 1
+
+None of these multipliers is shared yet. Those with a duty of 1/6 are the
+candidates: 120 in ``aly_mmse`` and 28 in ``aly_qr``. Each works in a fixed
+slot of a static group schedule, and its operands are needed in the same
+cycle by the next stage, so sharing one multiplier over two groups' slots
+lengthens the schedule of a Cholesky or Gram-Schmidt step by a cycle per
+extra use. The group rate would stay at one per 6 cycles, but the step
+latency, the FIFO depths derived from it and the figures of
+``units/aly_mmse.rst`` and ``units/aly_qr.rst`` change with it, and that
+was not done.
 
 Open issues
 ~~~~~~~~~~~
 
-The following arrays are over 4,096 bits and are built as flops outside the
-RAM wrappers. Sizes are taken from the elaborated design before
-optimization.
+The following items are open:
 
 .. list-table::
    :header-rows: 1
 
-   * - instance
-     - array
-     - depth × width
-     - fix
-   * - ``u_mmse.u_result_fifo``
-     - ``aly_fifo`` storage
-     - 11 × 2,204
-     - build the FIFO on ``aly_ram_1r1w``, as the QR result queue does
-   * - ``u_mmse.u_columns_fifo``
-     - ``aly_fifo`` storage
-     - 8 × 1,155
-     - the same
-   * - ``u_kb_array.g_engine[0..1].u_kb.u_list.u_out_fifo``
-     - ``aly_fifo`` storage
-     - 4 × 1,108
-     - the same, or a shallower FIFO
-   * - ``u_kb_array.g_engine[0..1].u_kb.g_level[1..7].u_level``
-     - ``load_q``, ``select_q``, ``work_q``
-     - 5 × 5,408, 5 × 2,704, 5 × 1,250
-     - read in parallel, so they stay registers, but they hold about 650,000
-       flop bits over both engines and dominate the synthesis runtime
-   * - ``u_kb_array.g_engine[0..1].u_kb.u_list``
-     - ``entry_q``
-     - 5 × 2,048
-     - as above
+   * - item
+     - state
+   * - runtime
+     - ABC maps each kept module on its own with the flow's speed script,
+       and a module that holds many wide multipliers takes 20 to 40 minutes
+       (``aly_qr_rotate`` with 64 multipliers of 18 × 18 took 35 minutes on
+       a loaded machine). ``make synth`` for both builds therefore runs for
+       several hours on two cores.
+   * - size of ``aly_qr``
+     - An earlier flat run of ``aly_qr`` reached 1.18 million generic gates
+       and did not finish. The census explains it: the 276 multipliers,
+       each passed alone through Yosys ``synth -run :fine``, ``techmap`` and
+       ``opt -fast``, come to about
+       940,000 generic gates (4,145 for a 24 × 24 multiplier, 2,342 for
+       18 × 18). This is the datapath itself and not an accidental
+       structure, so the unit is synthesized at full size, with each step
+       kept as its own module.
+   * - ``aly_top`` glue
+     - The reset synchronizer, stream forks and clock gates of ``aly_top``
+       are not synthesized, and no path between units is timed end to end.
