@@ -68,6 +68,7 @@ for top in "${tops[@]}"; do
     continue
   fi
   head -n 1 "$reports/census.txt"
+  [ -z "${ALY_CENSUS_ONLY:-}" ] || continue
 
   # run the stock flow up to the synthesized database
   echo "synth: $build build, top $top, log in $work/synth_$top.log"
@@ -156,10 +157,17 @@ TCL
   sed -n '/^group /,/^path /p' "$reports/timing_wc.txt" | grep -v "^path " | head -40
 
   # one summary line per unit: cells, area, flop bits, macros, multipliers, slack
-  cells=$(awk '$NF == "cells" {print $1; exit}' "$reports/synth_stat.txt")
-  area=$(sed -n "s/^ *Chip area for module .*: //p" "$reports/synth_stat.txt" | tail -n 1)
-  flops=$(awk '$NF ~ /^(DFF|ASYNC_DFF|SDF|DHL|DLL)/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
-  macros=$(awk '$NF ~ /^fake/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
+  # a kept hierarchy ends the report with a section of totals
+  totals=$work/stat_$top.txt
+  if grep -q "=== design hierarchy ===" "$reports/synth_stat.txt"; then
+    sed -n '/=== design hierarchy ===/,$p' "$reports/synth_stat.txt" >"$totals"
+  else
+    cp "$reports/synth_stat.txt" "$totals"
+  fi
+  cells=$(awk '$NF == "cells" {cells = $1} END {print cells}' "$totals")
+  area=$(sed -n "s/^ *Chip area for .*module .*: //p" "$totals" | tail -n 1)
+  flops=$(awk '$NF ~ /^(DFF|ASYNC_DFF|SDF|DHL|DLL)/ {sum += $1} END {print sum + 0}' "$totals")
+  macros=$(awk '$NF ~ /^fake/ {sum += $1} END {print sum + 0}' "$totals")
   multipliers=$(sed -n 's/^census: .*, \([0-9]*\) multipliers.*/\1/p' "$reports/census.txt")
   wns=$(sed -n 's/^worst slack max //p' "$reports/timing_wc.txt" | head -n 1)
   minutes=$((($(date +%s) - start) / 60))
