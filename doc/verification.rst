@@ -969,8 +969,12 @@ The mutants are deliberate test bugs: one-line faults applied to a copy of
 the repository and run against the test named in their row of
 ``dv/mutants/table.tsv``, which must fail. ``dv/mutants/README.rst`` gives
 the rules of the draw. ``make mutants`` runs the rows of the units listed
-in ``dv/mutants/active.txt``, three copies at a time, and prints one line
-per mutant and a summary.
+in ``dv/mutants/active.txt``, one copy for every two cores at a time
+(``MUTANT_JOBS`` overrides this), and prints one line per mutant and a
+summary. A top-level mutant starts from a copy of the clean testbench build
+in ``build/top``, which ``make mutants`` builds first if it is missing.
+Generated files that the fault leaves unchanged keep their old timestamps,
+so make recompiles only the few files that differ.
 
 23 of the 30 rows are drawn. The shares of aly_idft (4) and aly_white (3)
 are drawn when those units exist. A waived survivor is listed with its
