@@ -259,12 +259,96 @@ with ``DFTS_EN`` = 1.
      - 0
      - +760
      - ``scripts/synth.sh large build/syn/large aly_pm``
+   * - ``aly_cfg``
+     - small
+     - 12,501
+     - 2,697
+     - 3,210
+     - 2
+     - 0
+     - +1,452
+     - ``scripts/synth.sh small build/syn/small aly_pm aly_cfg aly_wr aly_rd aly_llr aly_lin``
+   * - ``aly_pm``
+     - small
+     - 1,642
+     - 193
+     - 119
+     - 0
+     - 0
+     - +760
+     - as above
+   * - ``aly_wr``
+     - small
+     - 25,570
+     - 4,258
+     - 3,425
+     - 12
+     - 2
+     - +1,508
+     - as above
+   * - ``aly_rd``
+     - small
+     - 86,395
+     - 12,595
+     - 6,245
+     - 8
+     - 26
+     - +1,167
+     - as above
 
 Every unit in the table meets the 3.0 ns clock at the slow corner, so no
 RTL has been changed for timing, and the SDC holds no exception besides the
-reset input. The large build's ``aly_mmse`` and ``aly_qr`` were still in
-ABC mapping when this table was written. ``aly_kb_array`` and the small
-build's units have not been run.
+reset input.
+
+The units below have not finished synthesis. Their flop bits come from the
+census, before the flow's optimization, and their macros from the
+elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
+<work> <unit>``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - flop bits
+     - macros
+     - multipliers
+     - state
+   * - ``aly_qr``
+     - large
+     - 41,225
+     - 71
+     - 276
+     - in ABC mapping, one kept module at a time
+   * - ``aly_mmse``
+     - large
+     - 39,173
+     - 74
+     - 368
+     - stopped after 58 minutes in the ABC mapping of ``aly_mmse_apply``
+   * - ``aly_kb_array``
+     - large
+     - 261,778
+     - 134
+     - 464
+     - not run
+   * - ``aly_llr``, ``aly_lin``
+     - small
+     - 5,731 and 4,745
+     - 0
+     - 16 and 36
+     - queued behind ``aly_rd``
+   * - ``aly_mmse``, ``aly_qr``, ``aly_kb_array``
+     - small
+     - 17,724, 16,578 and 138,657
+     - 74, 53 and 2
+     - 108, 62 and 100
+     - not run
+
+The small build's ``aly_kb_array`` figures were taken before the K-best
+engine moved its vector storage into RAM. The small build's ``aly_mmse``
+FIFOs hold the full-size packed types, so they need as many macros as the
+large build's, and their upper lanes store zeros.
 
 Multipliers
 ~~~~~~~~~~~
