@@ -295,6 +295,15 @@ with ``DFTS_EN`` = 1.
      - 26
      - +1,167
      - as above
+   * - ``aly_llr``
+     - small
+     - 62,498
+     - 7,795
+     - 5,587
+     - 0
+     - 16
+     - +1,212
+     - as above
 
 Every unit in the table meets the 3.0 ns clock at the slow corner, so no
 RTL has been changed for timing, and the SDC holds no exception besides the
@@ -332,21 +341,20 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - 134
      - 464
      - not run
-   * - ``aly_llr``, ``aly_lin``
+   * - ``aly_lin``
      - small
-     - 5,731 and 4,745
+     - 4,745
      - 0
-     - 16 and 36
-     - queued behind ``aly_rd``
+     - 36
+     - queued behind ``aly_llr``
    * - ``aly_mmse``, ``aly_qr``, ``aly_kb_array``
      - small
-     - 17,724, 16,578 and 138,657
-     - 74, 53 and 2
-     - 108, 62 and 100
+     - 17,724, 16,578 and 47,341
+     - 74, 53 and 28
+     - 108, 62 and 88
      - not run
 
-The small build's ``aly_kb_array`` figures were taken before the K-best
-engine moved its vector storage into RAM. The small build's ``aly_mmse``
+The small build's ``aly_mmse``
 FIFOs hold the full-size packed types, so they need as many macros as the
 large build's, and their upper lanes store zeros.
 
@@ -354,7 +362,7 @@ Multipliers
 ~~~~~~~~~~~
 
 The census of ``scripts/synth.sh`` counts 1,256 multipliers in the large
-build and 350 in the small build, after ``wreduce``. A multiplier by a
+build and 338 in the small build, after ``wreduce``. A multiplier by a
 constant is folded before the count. The table lists the large build's
 multipliers by use. Duty is the fraction of cycles in which a multiplier
 takes new operands when its unit runs at full rate: one group per 6 cycles
