@@ -304,6 +304,15 @@ with ``DFTS_EN`` = 1.
      - 16
      - +1,212
      - as above
+   * - ``aly_lin``
+     - small
+     - 80,853
+     - 10,054
+     - 4,493
+     - 0
+     - 36
+     - +882
+     - as above
 
 Every unit in the table meets the 3.0 ns clock at the slow corner, so no
 RTL has been changed for timing, and the SDC holds no exception besides the
@@ -341,12 +350,6 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - 134
      - 464
      - not run
-   * - ``aly_lin``
-     - small
-     - 4,745
-     - 0
-     - 36
-     - queued behind ``aly_llr``
    * - ``aly_mmse``, ``aly_qr``, ``aly_kb_array``
      - small
      - 17,724, 16,578 and 47,341
