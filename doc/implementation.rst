@@ -28,8 +28,10 @@ Without named units it runs ``aly_cfg``, ``aly_pm``, ``aly_rd``,
 ``aly_kb_array`` in turn, and a unit that fails does not stop the others.
 Every unit is synthesized from the same ``syn/config.mk`` and timed with
 the same SDC, so its ports carry the chip's port delays: 600 ps of input
-delay and 600 ps of output delay. A path that leaves one unit and enters
-another is therefore budgeted as two halves of at most 2.3 ns each, and the
+delay and 600 ps of output delay. A unit's input paths are therefore timed
+as if the driving unit used 600 ps of the cycle, and its output paths as if
+the receiving unit used 600 ps. Whether the other side keeps to that is not
+checked, so a path that crosses between units is not timed end to end. The
 glue of ``aly_top`` (reset synchronizer, stream forks, clock gates) is not
 synthesized on its own.
 
