@@ -261,6 +261,15 @@ with ``DFTS_EN`` = 1.
      - 0
      - +760
      - ``scripts/synth.sh large build/syn/large aly_pm``
+   * - ``aly_qr``
+     - large
+     - 1,097,575
+     - 140,736
+     - 40,669
+     - 71
+     - 276
+     - +313
+     - ``scripts/synth.sh large build/syn/large aly_qr``
    * - ``aly_cfg``
      - small
      - 12,501
@@ -318,7 +327,8 @@ with ``DFTS_EN`` = 1.
 
 Every unit in the table meets the 3.0 ns clock at the slow corner, so no
 RTL has been changed for timing, and the SDC holds no exception besides the
-reset input.
+reset input. The worst path of ``aly_qr`` lies in step 0, and the run took
+136 minutes, most of it in ABC on the rotator and the four steps.
 
 The units below have not finished synthesis. Their flop bits come from the
 census, before the flow's optimization, and their macros from the
@@ -334,12 +344,6 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - macros
      - multipliers
      - state
-   * - ``aly_qr``
-     - large
-     - 41,225
-     - 71
-     - 276
-     - in ABC mapping, one kept module at a time
    * - ``aly_mmse``
      - large
      - 39,173
