@@ -39,7 +39,9 @@ Targets
    * - make pnr on both builds
      - Not run.
    * - make synth timing at 333 MHz
-     - Every unit that finished synthesis meets the clock at the slow corner (``implementation.rst``), among them ``aly_idft`` (+947 ps). ``aly_qr`` and ``aly_mmse`` of the large build did not finish the flow's ABC mapping in the time available (``aly_mmse`` stopped after 58 minutes in ``aly_mmse_apply``), ``aly_kb_array`` and ``aly_white`` were not run, and no slack figure exists for them. The whole build is synthesized unit by unit, not as one netlist, so paths between units are timed only against the SDC's port delays.
+     - Every unit that finished synthesis meets the clock at the slow corner (``implementation.rst``), among them ``aly_qr`` of the large build (+313 ps, 136 minutes of synthesis) and ``aly_idft`` (+947 ps). ``aly_mmse`` of the large build was stopped after 58 minutes in the flow's ABC mapping of ``aly_mmse_apply``. ``aly_kb_array`` and ``aly_white``, and ``aly_mmse``, ``aly_qr`` and ``aly_kb_array`` of the small build, were not run, so no slack figure exists for them. The build is synthesized unit by unit, not as one netlist: the glue of ``aly_top`` is not synthesized, and paths between units are timed only against the SDC's port delays of 600 ps.
+   * - multiplier sharing
+     - Not done. 120 multipliers in ``aly_mmse`` and 28 in ``aly_qr`` take new operands one cycle in six at full rate. Sharing them lengthens the step schedules. ``implementation.rst`` lists every multiplier with its use and duty.
 
 Failing tests
 -------------
@@ -83,7 +85,9 @@ Weaknesses
    * - rank-deficient channels in aly_mmse
      - With two nearly identical strong columns the bias and gain of those layers are coarse, limited by the reciprocal square root's error of about 2^−13. They stay bounded. The K-best path through aly_qr is not affected.
    * - flop arrays over 4,096 bits
-     - The parent stores of each K-best level stay in flops (5 × 2 × 1,168 bits per level), because the top-two selection reads every parent on every cycle. ``aly_white`` keeps its sample FIFOs (2 × 9 × 321 bits) in flops.
+     - The selection state of each K-best level stays in flops (12,110 bits per level in the synthesis census), because the top-two selection reads every parent on every cycle. ``aly_white`` keeps its sample FIFOs (2 × 9 × 321 bits) in flops.
+   * - small-build FIFOs of aly_mmse
+     - The result and column FIFOs hold the full-size packed types, so the small build uses as many register-file macros for them as the large build (74), with the upper lanes holding zeros.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage
