@@ -41,17 +41,6 @@ void start_dfts_test(Tb& tb) {
                   build, (build & ALY_BUILD_DFTS) ? 1 : 0));
 }
 
-void memory_timing(Tb& tb, int wait_percent) {
-  tb.mem.wait_percent = wait_percent;
-  tb.mem.read_latency_min = (int)tb.uniform(1, 8);
-  tb.mem.read_latency_max = tb.mem.read_latency_min + (int)tb.uniform(0, 60);
-  tb.mem.b_latency_min = (int)tb.uniform(1, 4);
-  tb.mem.b_latency_max = tb.mem.b_latency_min + (int)tb.uniform(0, 30);
-  tb.mem.w_stall_percent = (int)tb.uniform(0, 15);
-}
-
-uint32_t comp_base(Tb& tb) { return 0x08000000u + 32u * (uint32_t)tb.uniform(0, 4095); }
-
 // ---------------------------------------------------------------- stimulus
 
 enum class ChannelKind { TAPPED, FLAT, SAME_COLUMNS };
@@ -277,8 +266,8 @@ std::shared_ptr<SymbolReads> watch_symbol(Tb& tb, const Job& job, int symbol) {
 // LTE-A 4 x 1,200 with two codewords at different modulations
 void test_dfts_lte_two_codewords(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, 10);
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ALL);
   Allocator allocator(0x10000000u);
@@ -301,8 +290,8 @@ void test_dfts_lte_two_codewords(Tb& tb) {
 // NR 1 x 3,240 at 256-QAM, through the linear demapper
 void test_dfts_nr_256qam(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, 10);
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   Allocator allocator(0x10000000u);
   std::vector<Job> jobs;
@@ -323,8 +312,8 @@ void test_dfts_nr_256qam(Tb& tb) {
 // them all, with every modulation, K, layer count and seed setting.
 void test_dfts_sizes(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, (int)tb.uniform(0, 20));
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, (int)tb.uniform(0, 20));
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | (uint32_t)tb.uniform(0, 2));
   Allocator allocator(0x10000000u);
@@ -354,8 +343,8 @@ void test_dfts_sizes(Tb& tb) {
 // one-PRB jobs beside the largest allocations, in one doorbell
 void test_dfts_prb_extremes(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, 10);
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ALL);
   Allocator allocator(0x10000000u);
@@ -376,8 +365,8 @@ void test_dfts_prb_extremes(Tb& tb) {
 // saturated samples
 void test_dfts_corners(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, 10);
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   Allocator allocator(0x10000000u);
   driver.registers.llr_clip = 77;
@@ -436,8 +425,8 @@ void test_dfts_corners(Tb& tb) {
 // both modes.
 void test_dfts_scaling(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, 10);
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   Allocator allocator(0x10000000u);
 
@@ -484,8 +473,8 @@ void test_dfts_scaling(Tb& tb) {
 // Abort while a DFT-spread symbol is part read, then check later jobs.
 void test_dfts_abort(Tb& tb) {
   start_dfts_test(tb);
-  memory_timing(tb, 15);
-  Driver driver(tb, comp_base(tb));
+  randomize_memory_timing(tb, 15);
+  Driver driver(tb, random_comp_base(tb));
   driver.start();
   Allocator allocator(0x10000000u);
   for (int round = 0; round < 3; ++round) {
@@ -561,8 +550,8 @@ void test_dfts_reset_traffic(Tb& tb) {
   start_dfts_test(tb);
   Allocator allocator(0x10000000u);
   for (int round = 0; round < 2; ++round) {
-    memory_timing(tb, 15);
-    Driver busy(tb, comp_base(tb));
+    randomize_memory_timing(tb, 15);
+    Driver busy(tb, random_comp_base(tb));
     busy.start();
     std::vector<Job> jobs;
     JobSpec first = dfts_spec(tb, round == 0 ? 4 : 1, round == 0 ? LTE_PRB : NR_PRB);
@@ -591,7 +580,7 @@ void test_dfts_reset_traffic(Tb& tb) {
     tb.mem.clear_write_regions();
     tb.mem.write_resp_hooks.clear();
     tb.mem.read_beat_hooks.clear();
-    Driver driver(tb, comp_base(tb));
+    Driver driver(tb, random_comp_base(tb));
     driver.start();
     std::vector<Job> clean;
     clean.push_back(write_job(tb, allocator, dfts_spec(tb, 4, 25), random_content(tb)));
