@@ -119,7 +119,7 @@ for unit in arith qr kb idft; do
   echo "$tests" | grep -q "^$unit .*$pattern" || continue
   case $unit in
     arith) build arith qr qr "" dv/tb/arith/tb_arith.cpp ;;
-    qr) build qr qr qr "" dv/tb/qr/tb_qr.cpp ;;
+    qr) build qr qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" dv/tb/qr/tb_qr.cpp ;;
     kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker" dv/tb/kb/tb_kb.cpp ;;
     idft) build idft idft idft "" dv/tb/idft/tb_idft.cpp ;;
   esac
