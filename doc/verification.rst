@@ -2304,10 +2304,17 @@ in ``build/top``, which ``make mutants`` builds first if it is missing.
 Generated files that the fault leaves unchanged keep their old timestamps,
 so make recompiles only the few files that differ.
 
-23 of the 30 rows are drawn. The shares of aly_idft (4) and aly_white (3)
-are drawn when those units exist. A waived survivor is listed with its
-reason in ``dv/mutants/waived.tsv`` (at most two). A survivor that is
-neither killed nor waived is a known issue in ``known_issues.rst`` and is
+27 rows are in the table. M19 and M23 left it when the K-best engine was
+rewritten and their lines were gone, and they are kept with that reason in
+``dv/mutants/left.tsv``. ``scripts/mutants_draw.sh`` then drew M28 and M29
+for aly_kb on a second seed, from lines not yet in the table, and drew the
+share of aly_idft (M24 to M27) in the landing where its own tests first
+passed. Ids never repeat. The share of aly_white (3 rows) is drawn when the
+unit has tests of its own. A waived survivor is listed with its reason in
+``dv/mutants/waived.tsv`` (at most two). A row whose test column reads
+``proof`` is proved equivalent by ``dv/mutants/proofs/prove.sh`` on every
+run, and a failed proof counts as a survivor. A survivor that is neither
+killed, proved nor waived is a known issue in ``known_issues.rst`` and is
 named in ``dv/known_failures.txt``.
 
 .. list-table::
@@ -2316,12 +2323,19 @@ named in ``dv/known_failures.txt``.
    * - result
      - mutants
    * - killed
-     - M01, M02, M05, M06, M07, M08, M11, M12, M13, M14, M16, M17, M19,
-       M21, M22, M23
+     - M01, M02, M05, M06, M07, M08, M09, M11, M12, M13, M14, M16, M17,
+       M18, M20, M21, M22, M24, M25, M26, M27, M28, M29
+   * - proved equivalent
+     - M10
    * - waived (unreachable in the shipped builds, or equivalent)
      - M03, M15
-   * - survived, listed as known issues
-     - M04, M09, M10, M18, M20
+   * - survived, listed as a known issue
+     - M04
+
+A run of ``.ci/run`` in a fresh clone on 8 cores took 21 minutes: 81 s for
+lint and elaboration, 319 s for ``make test`` and 751 s for ``make
+mutants``, of which the proof of M10 takes about 13 minutes on one core.
+The run on 2 cores has not been measured.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
