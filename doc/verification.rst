@@ -2340,8 +2340,8 @@ The run on 2 cores has not been measured.
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
-Each of the five survivors above has a test aimed at it or an equivalence
-proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
+M04, M09, M10, M18 and M20 survived the tests first named in their rows.
+Each now has a test aimed at it or an equivalence proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
 copy of the repository whose table row names the new test, with
 ``dv/tb/run_unit_tests.sh`` for the unit test and with
 ``dv/mutants/proofs/prove.sh`` for the proofs.
