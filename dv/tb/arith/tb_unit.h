@@ -17,6 +17,13 @@
 
 namespace tb {
 
+// two's-complement value of the low width bits of a port word
+inline int32_t sign_extend(uint32_t value, int width) {
+  const uint32_t sign = 1u << (width - 1);
+  value &= (sign << 1) - 1;
+  return int32_t(value ^ sign) - int32_t(sign);
+}
+
 // Clock, reset, watchdog and check counting around one Verilated top. The
 // design samples inputs on the rising edge, so the testbench sets its inputs
 // after an edge and reads outputs before the next one.

@@ -26,12 +26,6 @@ constexpr int64_t kFullScale = (int64_t(1) << 17) - 1;
 constexpr int kIdleLimit = 200000;
 const double kBound = std::ldexp(1.0, -9);
 
-int32_t sign_extend(uint32_t value, int width) {
-  const uint32_t sign = 1u << (width - 1);
-  value &= (sign << 1) - 1;
-  return int32_t(value ^ sign) - int32_t(sign);
-}
-
 // largest layer count of a size within the load limit
 int layers_limit(int m) { return std::min(kLayersMax, aly_model::kIdftLoadMax / m); }
 
@@ -623,8 +617,8 @@ class IdftBench {
     item.hdr.last = top().time_symbol_last;
     item.sample = top().time_sample;
     for (int l = 0; l < kLayersMax; ++l) {
-      item.z_re[l] = sign_extend(top().time_z_re[l], 18);
-      item.z_im[l] = sign_extend(top().time_z_im[l], 18);
+      item.z_re[l] = tb::sign_extend(top().time_z_re[l], 18);
+      item.z_im[l] = tb::sign_extend(top().time_z_im[l], 18);
       item.exponent[l] = top().time_exponent[l];
     }
     return item;

@@ -34,12 +34,6 @@ constexpr int32_t kFullScale = (1 << 17) - 1;
 
 int off_index(int row, int col) { return row * (2 * kLayersMax - row - 1) / 2 + col - row - 1; }
 
-int32_t sign_extend(uint32_t value, int width) {
-  const uint32_t sign = 1u << (width - 1);
-  value &= (sign << 1) - 1;
-  return int32_t(value ^ sign) - int32_t(sign);
-}
-
 int32_t saturate18(double value) {
   const double rounded = std::floor(value + 0.5);
   return int32_t(std::max(-double(kFullScale), std::min(double(kFullScale), rounded)));
@@ -386,7 +380,7 @@ class KbBench {
       list[e].valid = top().list_entry_valid[e];
       list[e].distance = top().list_entry_distance[e];
       for (int level = 0; level < kLevelsMax; ++level)
-        list[e].symbols[level] = sign_extend(top().list_entry_sym[e * kLevelsMax + level], 5);
+        list[e].symbols[level] = tb::sign_extend(top().list_entry_sym[e * kLevelsMax + level], 5);
     }
     return list;
   }

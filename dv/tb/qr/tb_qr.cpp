@@ -27,12 +27,6 @@ int32_t saturate18(double value) {
   return int32_t(std::max(-double(kFullScale), std::min(double(kFullScale), rounded)));
 }
 
-int32_t sign_extend(uint32_t value, int width) {
-  const uint32_t sign = 1u << (width - 1);
-  value &= (sign << 1) - 1;
-  return int32_t(value ^ sign) - int32_t(sign);
-}
-
 int off_index(int row, int col) { return row * (2 * kLayersMax - row - 1) / 2 + col - row - 1; }
 
 int gran_size(int gran) {
@@ -459,14 +453,14 @@ class QrBench {
     item.subcarrier = top().rot_subcarrier;
     for (int k = 0; k < kLayersMax; ++k) {
       item.perm[k] = top().rot_perm[k];
-      item.y_re[k] = sign_extend(top().rot_y_re[k], 20);
-      item.y_im[k] = sign_extend(top().rot_y_im[k], 20);
-      item.r_diag[k] = sign_extend(top().rot_r_diag[k], 20);
+      item.y_re[k] = tb::sign_extend(top().rot_y_re[k], 20);
+      item.y_im[k] = tb::sign_extend(top().rot_y_im[k], 20);
+      item.r_diag[k] = tb::sign_extend(top().rot_r_diag[k], 20);
       item.r_diag_inv[k] = int32_t(top().rot_r_diag_inv[k]);
     }
     for (int i = 0; i < kOffDiag; ++i) {
-      item.r_off_re[i] = sign_extend(top().rot_r_off_re[i], 20);
-      item.r_off_im[i] = sign_extend(top().rot_r_off_im[i], 20);
+      item.r_off_re[i] = tb::sign_extend(top().rot_r_off_re[i], 20);
+      item.r_off_im[i] = tb::sign_extend(top().rot_r_off_im[i], 20);
     }
     return item;
   }
