@@ -456,11 +456,7 @@ module aly_idft_engine
 
   always_ff @(posedge clk) begin
     if (a_valid_q) begin
-      b_q.point <= a_q.point;
-      b_q.radix <= a_q.radix;
-      b_q.last  <= a_q.last;
-      b_q.layer <= a_q.layer;
-      b_q.lanes <= a_q.lanes;
+      b_q <= a_q;
       for (int lane = 0; lane < LANES; lane++) begin
         b_access_q[lane].valid <= a_q.lanes[lane];
         b_access_q[lane].sub_bank <= sub_bank_of(
@@ -482,11 +478,7 @@ module aly_idft_engine
 
   always_ff @(posedge clk) begin
     if (b_valid_q) begin
-      c_q.point <= b_q.point;
-      c_q.radix <= b_q.radix;
-      c_q.last  <= b_q.last;
-      c_q.layer <= b_q.layer;
-      c_q.lanes <= b_q.lanes;
+      c_q <= b_q;
       for (int lane = 0; lane < LANES; lane++) begin
         c_sub_bank_q[lane] <= b_access_q[lane].sub_bank;
       end
@@ -495,31 +487,19 @@ module aly_idft_engine
 
   always_ff @(posedge clk) begin
     if (c_valid_q) begin
-      d_q.point <= c_q.point;
-      d_q.radix <= c_q.radix;
-      d_q.last  <= c_q.last;
-      d_q.layer <= c_q.layer;
-      d_q.lanes <= c_q.lanes;
+      d_q <= c_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (d_valid_q) begin
-      e_q.point <= d_q.point;
-      e_q.radix <= d_q.radix;
-      e_q.last  <= d_q.last;
-      e_q.layer <= d_q.layer;
-      e_q.lanes <= d_q.lanes;
+      e_q <= d_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (e_valid_q) begin
-      f_q.point <= e_q.point;
-      f_q.radix <= e_q.radix;
-      f_q.last  <= e_q.last;
-      f_q.layer <= e_q.layer;
-      f_q.lanes <= e_q.lanes;
+      f_q <= e_q;
     end
   end
 
