@@ -13,7 +13,7 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test coverage synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -37,6 +37,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # self-checking tests
 test:
 	scripts/run_tests.sh $(BUILD)/test
+
+# line, branch and cover point coverage of make test, which runs first if
+# it left no coverage
+coverage:
+	scripts/coverage.sh $(BUILD)/test $(BUILD)/coverage
 
 # full-size synthesis and slow-corner timing of every unit, outside CI
 synth:

@@ -23,6 +23,7 @@ rtl/checkers/aly_rd_checker.sv
 rtl/checkers/aly_stream_fork_checker.sv
 rtl/checkers/aly_stream_merge_checker.sv
 rtl/checkers/aly_white_checker.sv
+rtl/checkers/aly_top_cover.sv
 rtl/checkers/aly_wr_checker.sv
 rtl/checkers/aly_cfg_bind.sv
 rtl/checkers/aly_common_bind.sv
@@ -38,3 +39,4 @@ rtl/checkers/aly_qr_activity_bind.sv
 rtl/checkers/aly_rd_bind.sv
 rtl/checkers/aly_white_bind.sv
 rtl/checkers/aly_wr_bind.sv
+rtl/checkers/aly_top_bind.sv

@@ -12,17 +12,28 @@ mkdir -p "$work"
 rm -f "$work"/*.result
 begin=$(date +%s)
 
-# Every top-level mutant starts from the clean testbench of its build, which
-# the test suite leaves in build/top. Build it here if it is missing.
+# Mutants never count coverage, so they run as fast as before it.
+unset ALY_COVERAGE
+
+# Every top-level mutant starts from the clean testbench of its build. The
+# test suite leaves one in build/top, but with coverage counted, so a clean
+# one is built in the work folder instead.
+seeds=$work/seed
 for build in $(tail -n +2 "$table" | cut -f7 | awk '$1 == "top" {print $2}' | sort -u); do
-  if [ ! -x "build/top/$build/Valy_top" ]; then
+  rm -rf "${seeds:?}/$build"
+  mkdir -p "$seeds"
+  if [ -x "build/top/$build/Valy_top" ] && [ ! -f "build/top/$build/coverage.stamp" ]; then
+    cp -a "build/top/$build" "$seeds/$build"
+    rm -rf "$seeds/$build/logs" "$seeds/$build/coverage"
+  else
     echo "mutants: building the clean $build testbench"
-    ALY_BUILD_JOBS=$cores dv/tb/top/build.sh "$build" >"$work/clean_$build.log" 2>&1 ||
+    ALY_OUT=$seeds/$build ALY_BUILD_JOBS=$cores dv/tb/top/build.sh "$build" \
+      >"$work/clean_$build.log" 2>&1 ||
       echo "mutants: clean $build build failed, mutants build from scratch"
   fi
 done
 export ALY_MUTANT_SEED
-ALY_MUTANT_SEED=$(pwd)/build/top
+ALY_MUTANT_SEED=$(cd "$seeds" && pwd)
 
 # run the active rows, a few at a time
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do

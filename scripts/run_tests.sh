@@ -61,6 +61,12 @@ collect() {
   fi
 }
 
+# Count lines, branches and cover points in every testbench build, unless
+# ALY_COVERAGE=0. The mutants build their own testbenches without it.
+ALY_COVERAGE=${ALY_COVERAGE:-1}
+export ALY_COVERAGE
+rm -rf "$out/coverage"
+
 rm -f "$out"/*.time
 start_suite top_large env ALY_BUILD_JOBS=$half ALY_TEST_JOBS=$half \
   bash -c "dv/tb/top/build.sh large && dv/tb/top/run_tests.sh large"
@@ -75,6 +81,19 @@ for name in model unit target3 top_large top_small; do
   echo "test: suite $name"
   collect "$name"
 done
+
+# merge the coverage of each suite's passing runs for make coverage
+if [ "$ALY_COVERAGE" = 1 ]; then
+  mkdir -p "$out/coverage"
+  for suite in top/large top/small unit; do
+    files=(build/"$suite"/coverage/*.dat)
+    [ -f "${files[0]}" ] || continue
+    name=${suite//\//_}
+    verilator_coverage -write "$out/coverage/$name.dat" "${files[@]}" >/dev/null
+    echo "$name ${#files[@]}" >>"$out/coverage/runs.txt"
+    echo "test: coverage of ${#files[@]} $name runs merged"
+  done
+fi
 
 echo "test: $known_failed known failures, listed in doc/known_issues.rst"
 echo "$passed passed, $failed failed"

@@ -9,6 +9,14 @@ cd "$root"
 passed=0
 failed=0
 
+# ALY_COVERAGE=1 counts lines, branches and cover points of every build
+coverage=""
+if [ "${ALY_COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt"
+  mkdir -p "$out/coverage"
+  rm -f "$out/coverage"/*.dat
+fi
+
 # fixed seeds of every unit test
 tests="
 arith arith_table   1 2
@@ -104,7 +112,7 @@ build() {
   done
   # remove the old binary, so a failed build cannot run stale tests
   rm -f "$out/$name/Vtb_$name"
-  verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
+  verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT $coverage \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -f "$list" "dv/tb/$bench/tb_${bench}_top.sv" --top-module "tb_${bench}_top" \
     -CFLAGS "-O2 -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
@@ -128,11 +136,13 @@ run_one() {
   dump=$out/logs/$run.dump
   binary=$out/$name/Vtb_$name
   mkdir -p "$out/logs"
+  data=""
+  [ -z "$coverage" ] || data="+coverage=$out/coverage/$run.dat"
   if [ ! -x "$binary" ]; then
     echo "testbench binary $binary not built" > "$log"
     status=1
   else
-    timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" \
+    timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" $data \
       +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ] && [ "$name" = qr ]; then
@@ -144,6 +154,7 @@ run_one() {
       status=$?
     fi
   fi
+  [ $status -eq 0 ] || rm -f "$out/coverage/$run.dat"
   grep "RESULT" "$log" | sed "s/^/  $test $seed: /"
   if [ $status -eq 0 ]; then
     passed=$((passed + 1))

@@ -14,6 +14,9 @@
 #include <string>
 
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -73,6 +76,13 @@ class Unit {
     top_->clk = 0;
     top_->rst_n = 1;
     top_->eval();
+
+    // Count coverage from the first reset on, because the random state before
+    // it reaches branches that no stimulus does.
+#if VM_COVERAGE
+    if (!reset_seen_) context_->coveragep()->zero();
+#endif
+    reset_seen_ = true;
     top_->rst_n = 0;
     top_->eval();
     for (int i = 0; i < cycles; ++i) tick();
@@ -149,6 +159,7 @@ class Unit {
       std::printf("PASS %s seed %llu: %llu checks, %llu cycles\n", test_.c_str(),
                   (unsigned long long)seed_, (unsigned long long)checks_,
                   (unsigned long long)cycle_);
+      write_coverage();
       return 0;
     }
     std::printf("FAIL %s seed %llu: %d failed checks\n", test_.c_str(),
@@ -157,6 +168,14 @@ class Unit {
   }
 
  private:
+  // keep the coverage of a passing run only
+  void write_coverage() {
+#if VM_COVERAGE
+    const char* arg = context_->commandArgsPlusMatch("coverage=");
+    if (arg && *arg) context_->coveragep()->write(arg + 10);
+#endif
+  }
+
   void report(const char* format, va_list args) {
     ++failures_;
     if (failures_ > 20) return;
@@ -176,6 +195,7 @@ class Unit {
   int failures_ = 0;
   bool watchdog_reported_ = false;
   bool assert_reported_ = false;
+  bool reset_seen_ = false;
   std::string test_;
   std::string dump_path_;
 };

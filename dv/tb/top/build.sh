@@ -37,9 +37,18 @@ params="-GNUM_LAYERS=$1 -GNUM_ANTENNAS=$2 -GNUM_ENGINES=$3 -GKBEST_MAX=$4 -GPRB_
 [ "$top" = aly_top ] || params=""
 out=${ALY_OUT:-build/top/$build}
 
+# ALY_COVERAGE=1 counts lines, branches and cover points, and leaves a
+# stamp so that the mutants never start from this build.
+coverage=""
 mkdir -p "$out"
-echo "building $build testbench ($top) into $out"
-verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY \
+rm -f "$out/coverage.stamp"
+if [ "${ALY_COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt"
+  touch "$out/coverage.stamp"
+fi
+
+echo "building $build testbench ($top) into $out${coverage:+ with coverage}"
+verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -f "$filelist" -f "$checkers" --top-module "$top" --prefix Valy_top $params \
   -CFLAGS "-O2 -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \

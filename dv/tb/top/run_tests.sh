@@ -5,6 +5,7 @@ pattern=${2:-.}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 binary=$root/build/top/$build/Valy_top
 logs=$root/build/top/$build/logs
+coverage=$root/build/top/$build/coverage
 jobs=${ALY_TEST_JOBS:-1}
 mkdir -p "$logs"
 
@@ -13,8 +14,14 @@ if [ "$pattern" = --run ]; then
   test=$3
   seed=$4
   log=$logs/${test}_$seed.log
+  # an instrumented binary writes the coverage of a passing run
+  data=""
+  if [ -f "$root/build/top/$build/coverage.stamp" ]; then
+    mkdir -p "$coverage"
+    data="+coverage=$coverage/${test}_$seed.dat"
+  fi
   if [ -x "$binary" ]; then
-    timeout 3600 "$binary" +test="$test" +seed="$seed" \
+    timeout 3600 "$binary" +test="$test" +seed="$seed" $data \
       +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     status=$?
   else
@@ -45,7 +52,7 @@ list() {
 }
 
 # run up to ALY_TEST_JOBS tests at once
-rm -f "$logs"/*.result
+rm -f "$logs"/*.result "$coverage"/*.dat
 list | xargs -P "$jobs" -L 1 "$0" "$build" --run
 
 # one result per listed run

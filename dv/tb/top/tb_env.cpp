@@ -4,6 +4,9 @@
 
 #include <cstdarg>
 #include <cstdio>
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -47,6 +50,12 @@ Tb::Tb(VerilatedContext* context, const Options& opts)
     // Verilator ignores every later $stop while gotFinish is set.
     context->gotFinish(false);
   }
+
+  // Count coverage from the first reset on, because the random state before
+  // it reaches branches that no stimulus does.
+#if VM_COVERAGE
+  context->coveragep()->zero();
+#endif
   dut->rst_n = 0;
   dut->eval();
 }

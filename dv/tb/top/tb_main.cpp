@@ -8,6 +8,9 @@
 
 #include "tb_env.h"
 #include "tb_tests.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -127,6 +130,14 @@ int main(int argc, char** argv) {
     }
     cycles = bench.cycle;
     checks = bench.checks;
+
+    // Keep the coverage of a passing run only. It is written while the
+    // model exists, because the counters live in it.
+#if VM_COVERAGE
+    const char* coverage = context->commandArgsPlusMatch("coverage=");
+    if (passed && !context->gotError() && coverage && *coverage)
+      context->coveragep()->write(coverage + 10);
+#endif
   } catch (const std::exception& error) {
     reason = std::string("exception: ") + error.what();
   }
@@ -143,5 +154,6 @@ int main(int argc, char** argv) {
     printf("FAIL %s seed %llu: %s\n", options.test.c_str(),
            (unsigned long long)options.seed, reason.c_str());
   printf("%d passed, %d failed\n", passed ? 1 : 0, passed ? 0 : 1);
+
   return passed ? 0 : 1;
 }
