@@ -42,7 +42,7 @@ bind aly_rsqrt aly_activity_counter #(
 );
 
 bind aly_qr_front aly_activity_counter #(
-    .TERMS (11),
+    .TERMS (12),
     .WIDTH ({
       32'(NUM_ANTENNAS * $bits(aly_pkg::sample_cplx_t)),
       32'($bits(group_tag_t)),
@@ -54,7 +54,8 @@ bind aly_qr_front aly_activity_counter #(
       32'(RESERVE_W),
       32'(aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::work_cplx_t)),
       32'($bits(aly_qr_pkg::qr_meta_t)),
-      32'(3)
+      32'(3),
+      32'(1)
     }),
     .COPIES({
       32'(2 * NUM_LAYERS),
@@ -66,6 +67,7 @@ bind aly_qr_front aly_activity_counter #(
       32'(1),
       32'(1),
       32'(NUM_LAYERS),
+      32'(1),
       32'(1),
       32'(1)
     })
@@ -85,7 +87,8 @@ bind aly_qr_front aly_activity_counter #(
       (stream_beat && !read_tag.hdr.marker) ?
           8'((int'(read_tag.layers) > NUM_LAYERS) ? NUM_LAYERS : int'(read_tag.layers)) : 8'(0),
       8'(start),
-      8'(1)
+      8'(1),
+      8'(in_fire)
     })
 );
 

@@ -41,6 +41,7 @@ module aly_qr_front
   logic [1:0] full_q;
   logic write_sel_q;
   logic read_sel_q;
+  logic partial_q;
 
   // streamer state
   logic streaming_q;
@@ -92,9 +93,13 @@ module aly_qr_front
       full_q <= '0;
       write_sel_q <= 1'b0;
       read_sel_q <= 1'b0;
+      partial_q <= 1'b0;
     end else begin
       if (in_close) begin
         write_sel_q <= !write_sel_q;
+      end
+      if (in_fire) begin
+        partial_q <= !in_close;
       end
       if (stream_last) begin
         read_sel_q <= !read_sel_q;
@@ -207,6 +212,6 @@ module aly_qr_front
     end
   end
 
-  assign busy = (full_q != '0) || streaming_q || front_step_valid || (reserved_q != '0);
+  assign busy = partial_q || (full_q != '0) || streaming_q || front_step_valid || (reserved_q != '0);
 
 endmodule
