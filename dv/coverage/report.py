@@ -3,8 +3,8 @@
 
 import argparse
 import collections
-import fnmatch
 import os
+import re
 import sys
 
 LINE_LIMIT = 90.0
@@ -51,6 +51,26 @@ def read_table(path, columns):
     return rows
 
 
+def exclusion_lines(path, scope):
+    """Source lines that an exclusion names: all, lines A-B or function NAME."""
+    if scope == "all":
+        return None
+    kind, _, value = scope.partition(" ")
+    if kind == "lines":
+        first, _, last = value.partition("-")
+        return range(int(first), int(last or first) + 1)
+    if kind == "function":
+        with open(os.path.join(ROOT, path), encoding="utf-8") as source:
+            text = source.read().split("\n")
+        pattern = re.compile(r"\bfunction\b.*\b" + re.escape(value) + r"\s*\(")
+        for first, line in enumerate(text):
+            if pattern.search(line):
+                for last in range(first, len(text)):
+                    if re.match(r"\s*endfunction\b", text[last]):
+                        return range(first + 1, last + 2)
+    sys.exit(f"coverage: exclusion {path} {scope}: not found")
+
+
 def known(item):
     path = os.path.join(ROOT, "dv/known_failures.txt")
     if not os.path.exists(path):
@@ -89,20 +109,16 @@ def main():
     failures = []
     exclusions = read_table(args.exclusions, 3)
     print("coverage: exclusions")
-    for pattern, lines, reason in exclusions:
-        if lines == "all":
-            wanted = None
-        else:
-            first, _, last = lines.partition("-")
-            wanted = range(int(first), int(last or first) + 1)
-        matched = [ident for ident in rtl if fnmatch.fnmatch(ident[0], pattern)
+    for path, scope, reason in exclusions:
+        wanted = exclusion_lines(path, scope)
+        matched = [ident for ident in rtl if ident[0] == path
                    and (wanted is None or ident[1] in wanted)]
         for ident in matched:
             del rtl[ident]
-        print(f"  {pattern} lines {lines}: {len(matched)} points, {reason}")
+        print(f"  {path} {scope}: {len(matched)} points, {reason}")
         if not matched:
-            print(f"coverage: FAIL: exclusion {pattern} lines {lines} matches no point")
-            failures.append(f"exclusion {pattern}")
+            print(f"coverage: FAIL: exclusion {path} {scope} matches no point")
+            failures.append(f"exclusion {path} {scope}")
 
     # lines and branches by unit folder
     line_hits = collections.defaultdict(dict)

@@ -9,10 +9,14 @@ cd "$root"
 passed=0
 failed=0
 
-# ALY_COVERAGE=1 counts lines, branches and cover points of every build
+# ALY_COVERAGE=1 counts lines, branches and cover points of every build. The
+# cold code that registers the points is left unoptimized, as in
+# dv/tb/top/build.sh, and the rest is compiled at -O2 as without coverage.
 coverage=""
+optimize="-O2"
 if [ "${ALY_COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt"
+  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2"
+  optimize=""
   mkdir -p "$out/coverage"
   rm -f "$out/coverage"/*.dat
 fi
@@ -115,7 +119,7 @@ build() {
   verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT $coverage \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -f "$list" "dv/tb/$bench/tb_${bench}_top.sv" --top-module "tb_${bench}_top" \
-    -CFLAGS "-O2 -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
+    -CFLAGS "$optimize -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
     --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
   status=$?
   if [ $status -ne 0 ]; then

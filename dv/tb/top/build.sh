@@ -40,18 +40,26 @@ out=${ALY_OUT:-build/top/$build}
 # ALY_COVERAGE=1 counts lines, branches and cover points, and leaves a
 # stamp so that the mutants never start from this build.
 coverage=""
+optimize="-O2"
+make_options=""
 mkdir -p "$out"
 rm -f "$out/coverage.stamp"
 if [ "${ALY_COVERAGE:-0}" = 1 ]; then
   coverage="--coverage-line --coverage-user dv/coverage/scope.vlt"
   touch "$out/coverage.stamp"
+
+  # Leave the cold code unoptimized, because gcc spends over 15 minutes on
+  # the one function that registers the large build's 20,000 coverage
+  # points. The rest is compiled at -O2 as without coverage.
+  optimize=""
+  make_options="OPT_FAST=-O2 OPT_GLOBAL=-O2"
 fi
 
 echo "building $build testbench ($top) into $out${coverage:+ with coverage}"
 verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -f "$filelist" -f "$checkers" --top-module "$top" --prefix Valy_top $params \
-  -CFLAGS "-O2 -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \
+  -CFLAGS "$optimize -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \
   --Mdir "$out" -o Valy_top \
   dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
   dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
@@ -68,4 +76,4 @@ if [ -n "${ALY_REUSE:-}" ]; then
     fi
   done
 fi
-make -C "$out" -f Valy_top.mk -j "${ALY_BUILD_JOBS:-2}"
+make -C "$out" -f Valy_top.mk -j "${ALY_BUILD_JOBS:-2}" $make_options
