@@ -115,7 +115,8 @@ def main():
                    and (wanted is None or ident[1] in wanted)]
         for ident in matched:
             del rtl[ident]
-        print(f"  {path} {scope}: {len(matched)} points, {reason}")
+        plural = "" if len(matched) == 1 else "s"
+        print(f"  {path} {scope}: {len(matched)} point{plural}, {reason}")
         if not matched:
             print(f"coverage: FAIL: exclusion {path} {scope} matches no point")
             failures.append(f"exclusion {path} {scope}")
