@@ -89,9 +89,13 @@ if [ "$ALY_COVERAGE" = 1 ]; then
     files=(build/"$suite"/coverage/*.dat)
     [ -f "${files[0]}" ] || continue
     name=${suite//\//_}
-    verilator_coverage -write "$out/coverage/$name.dat" "${files[@]}" >/dev/null
-    echo "$name ${#files[@]}" >>"$out/coverage/runs.txt"
-    echo "test: coverage of ${#files[@]} $name runs merged"
+    if verilator_coverage -write "$out/coverage/$name.dat" "${files[@]}" >/dev/null; then
+      echo "$name ${#files[@]}" >>"$out/coverage/runs.txt"
+      echo "test: coverage of ${#files[@]} $name runs merged"
+    else
+      echo "test: merging the coverage of $name failed"
+      failed=$((failed + 1))
+    fi
   done
 fi
 
