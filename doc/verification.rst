@@ -2610,6 +2610,365 @@ over, and is the least well conditioned.
 The figures hold for the bit-true model. The top-level testbench holds the
 RTL of the large build to that model byte for byte in both modes.
 
+Coverage
+--------
+
+The testbench builds of ``make test`` count coverage, and ``make coverage``
+reports it. Verilator instruments every basic block of the RTL
+(``--coverage-line``), so each arm of an ``if``, ``case`` or ``?:`` is counted
+as well as the statements in it, and it counts the cover points of the
+checkers (``--coverage-user``). ``dv/coverage/scope.vlt`` turns line coverage
+off in ``rtl/checkers`` and ``dv``, so that only the RTL is measured and the
+checkers add no counters. Every passing run writes its own file, and a
+failing run writes none. The top-level testbench and ``tb_unit.h`` clear the
+counts when they first assert reset, because the random state that the
+top-level testbench clocks before it reaches branches that no stimulus
+does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file or folder
+     - contents
+   * - ``build/top/<build>/coverage/<test>_<seed>.dat``
+     - one top-level run
+   * - ``build/unit/coverage/<test>_<seed>.dat``
+     - one unit run (``small_`` before the test for the small aly_mmse build)
+   * - ``build/test/coverage/<suite>.dat``, ``runs.txt``
+     - the runs of one suite (``top_large``, ``top_small``, ``unit``) merged
+       by ``scripts/run_tests.sh``, and how many there were
+   * - ``build/coverage/merged.dat``
+     - the three suites merged by ``make coverage``
+   * - ``build/coverage/annotated``
+     - every source with its counts, from ``verilator_coverage --annotate``
+   * - ``build/coverage/missed.txt``
+     - every line and branch point of the RTL that no run reached
+   * - ``dv/coverage/exclusions.tsv``
+     - code left out of the figures, with the reason for each entry
+   * - ``dv/coverage/cover_points.tsv``
+     - the cover points that must be hit, with the test of the test plan that
+       aims at each
+
+Running
+~~~~~~~
+
+``scripts/run_tests.sh`` sets ``ALY_COVERAGE=1`` for ``dv/tb/top/build.sh``
+and ``dv/tb/run_unit_tests.sh`` unless you set it to 0. You can also pass it
+to either script yourself. ``make coverage`` uses the coverage that ``make
+test`` left in ``build/test/coverage`` and runs ``make test`` first if there
+is none, so in CI it only merges and reports. It prints the passing runs of
+each suite, the exclusions with the number of points each removes, the
+lines and branches of every folder of ``rtl/`` (checkers left out) and in
+total, and every cover point with its test and count.
+
+A line counts as covered when a block that contains it ran. A branch is an
+arm of an ``if``, ``case`` or ``?:``, including an ``if`` without ``else``,
+whose missing arm counts too. Points are summed over instances, both
+builds and every run, so a line that only the large build reaches is
+covered. Code that no build elaborates, such as the macro branch of the RAM
+wrappers without ``ALY_ASAP7``, has no points and is in neither count.
+
+The target fails when lines or branches are below 90%, when a cover point
+was never hit or is absent from the data, when a suite left no coverage, or
+when an exclusion matches no point. A failure named in
+``dv/known_failures.txt`` as ``coverage lines``, ``coverage branches`` or
+``coverage <cover point>`` is printed as a known failure and does not fail
+the target.
+
+Mutants never count coverage. ``make mutants`` clears ``ALY_COVERAGE`` and
+starts its top-level mutants from a clean testbench that it builds in
+``build/mutants/seed``, because the one that ``make test`` leaves in
+``build/top`` counts coverage.
+
+Exclusions
+~~~~~~~~~~
+
+Each row of ``dv/coverage/exclusions.tsv`` names a file and either the
+whole file, a line range or a function, whose lines are found in the source,
+so that the entry follows the function when lines move. The report prints
+every entry with its reason and the number of points it removes. Only code
+that Verilator never counts at run time is excluded. The RAM wrappers in
+``rtl/common`` need no entry, because the tests reach every line of their
+behavioural models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - functions
+     - reason
+   * - ``rtl/lin/aly_lin.sv``
+     - ``build_pair_rom``, ``pam_value``
+     - evaluated at elaboration for the constant table of nearest points
+   * - ``rtl/mmse/aly_mmse_step.sv``
+     - ``op_count``, ``op_list``, ``lanes_needed``, ``schedule``,
+       ``op_ready``, ``entry_ready``, ``row_ready``, ``inv_ready``,
+       ``max_of``, ``op_phases``, ``op_final``, ``value_flags``,
+       ``value_index``
+     - evaluated at elaboration for the constant operation schedule
+   * - ``rtl/mmse/aly_mmse_step.sv``
+     - ``pivot_early``
+     - called with loop constants only, so every call is folded at
+       elaboration
+   * - ``rtl/kb/aly_kb_pkg.sv``
+     - ``row_width``, ``path_width``
+     - evaluated at elaboration for RAM widths
+   * - ``rtl/kb/aly_kb_level.sv``, ``rtl/kb/aly_kb_list.sv``,
+       ``rtl/llr/aly_llr.sv``
+     - ``path_addr``, ``list_addr``, ``slot_used``
+     - called only from continuous assignments and port connections
+
+Verilator 5.052 counts the body of a function that a continuous assignment
+calls only in the initial evaluation, which comes before the counts are
+cleared at reset. A small example with a function called from an
+``assign`` and another from an ``always_ff`` over 10 cycles gave counts of 1
+and 9.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+``rtl/checkers/aly_top_cover.sv``, bound to ``aly_top`` in both builds by
+``aly_top_bind.sv``. None counts before the first reset. The conditions
+that need the cycle before a reset sample it in flops that the reset does not
+clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition
+     - test
+   * - ``c_reg_id_write``
+     - a write to ID is executed
+     - ``reg_id``
+   * - ``c_reg_reset_after_write``
+     - reset asserted while LLR_CLIP, ENGINE_MODE or PM_IDLE differs from its
+       reset value
+     - ``reg_reset_values``
+   * - ``c_reg_credit_saturated``
+     - INPUT_CREDIT at its maximum
+     - ``reg_rw_fields``
+   * - ``c_reg_read_slverr``, ``c_reg_write_slverr``
+     - an SLVERR read or write response
+     - ``reg_bad_access``
+   * - ``c_ring_window_write``, ``c_ring_window_read``
+     - a ring RAM write or read from the register port
+     - ``reg_ring_window``
+   * - ``c_ring_full``, ``c_ring_error``
+     - 64 jobs between head and tail; a refused RING_TAIL write
+     - ``reg_ring_tail``
+   * - ``c_comp_error``
+     - a refused COMP_RD write
+     - ``reg_comp_rd``
+   * - ``c_irq_done``, ``c_irq_error``
+     - each interrupt output high
+     - ``reg_irq``
+   * - ``c_reg_reset_mid_access``
+     - reset asserted with a read or write open on the register port
+     - ``reg_reset_mid_access``
+   * - ``c_reg_read_before_write``
+     - a read and a write of one register executed in one cycle, the read
+       returning the value before the write
+     - ``reg_same_cycle``
+   * - ``c_job_invalid``
+     - an INVALID record written
+     - ``job_invalid``
+   * - ``c_job_comp_full``
+     - a job waits in the ring because 64 records are unconsumed
+     - ``job_comp_lag``
+   * - ``c_job_done_w1c_race``
+     - DONE set and cleared by a W1C in the same cycle
+     - ``job_w1c_race``
+   * - ``c_job_kbest_seed``, ``c_job_linear``
+     - a seeded K-best job and a linear job started
+     - ``job_random``
+   * - ``c_job_two_codewords``
+     - a job with two codewords of unequal modulation started
+     - ``job_two_codewords``
+   * - ``c_job_back_to_back``
+     - four or more valid jobs in flight
+     - ``job_back_to_back``
+   * - ``c_job_dfts``
+     - a DFT-spread job started
+     - ``job_dfts``
+   * - ``c_job_read_error``, ``c_job_write_error``
+     - a READ_ERROR and a WRITE_ERROR record written
+     - ``job_read_error``, ``job_write_error``
+   * - ``c_job_aborted``, ``c_job_abort_done``
+     - an ABORTED record written; ABORT_DONE set
+     - ``job_abort``
+   * - ``c_job_abort_dfts``
+     - an abort with a DFT-spread job in flight
+     - ``job_abort_dfts``
+   * - ``c_job_reset_traffic``
+     - reset asserted with a memory port channel valid
+     - ``job_reset_traffic``
+   * - ``c_job_paced_wait``
+     - a paced job in flight with INPUT_CREDIT at zero
+     - ``job_paced``, ``job_paced_credit``
+   * - ``c_job_gate_reopen``
+     - aly_rd's gate opens again after it closed
+     - ``job_light_load``
+   * - ``c_job_linear_fine``
+     - a linear job with LLR_SCALE of 4.0 or more started
+     - ``job_linear_fine``
+   * - ``c_job_one_layer``
+     - a single-layer job started
+     - ``job_layers``
+   * - ``c_job_mod_k_change``
+     - a job started with a K and modulation other than the job before
+     - ``job_mod_k_change``
+   * - ``c_job_mode_change_busy``
+     - ENGINE_MODE changed with a job in flight
+     - ``job_reconfig``
+   * - ``c_job_abort_quiesce``
+     - an abort during an engine quiesce
+     - ``job_abort_busy``
+   * - ``c_job_reset_quiesce``
+     - reset asserted during a quiesce
+     - ``job_reset_quiesce``
+   * - ``c_pm_all_gates_closed``
+     - every gate closed
+     - ``pm_gates``
+   * - ``c_pm_load_high``
+     - LOAD_HIGH set
+     - ``pm_load``
+   * - ``c_pm_quiesce_busy``
+     - a quiesce with a job in flight
+     - ``pm_quiesce``
+   * - ``c_dfts_beside_cp_ofdm``
+     - a DFT-spread and a CP-OFDM job in flight together
+     - ``dfts_mixed_traffic``
+   * - ``c_dfts_reset_quiesce``
+     - reset asserted while the DFT-spread pair is on
+     - ``dfts_reset_quiesce``
+
+INVALID jobs are left out of every condition on started or busy jobs,
+because a DFT-spread job on the small build, for example, starts a context
+only to write its record. ``job_corners`` has no cover point, because its
+corners are data values that the comparison with the model checks. The
+``perf_`` tests have none either, because their figures are the check.
+
+Results
+~~~~~~~
+
+The figures below are the output of ``make coverage`` on the coverage of
+every run that ``make test`` makes: 120 top-level runs of the large build,
+74 of the small build and 122 unit runs, all passing. They were taken on
+this branch with ``dv/tb/top/build.sh``, ``dv/tb/top/run_tests.sh`` and
+``dv/tb/run_unit_tests.sh`` run one suite at a time with ``ALY_COVERAGE=1``
+and ``ALY_BUILD_JOBS=2``, and the suites merged as ``scripts/run_tests.sh``
+merges them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - folder
+     - lines
+     - branches
+   * - ``cfg``
+     - 322 of 357, 90.2%
+     - 170 of 170, 100.0%
+   * - ``common``
+     - 66 of 66, 100.0%
+     - 54 of 54, 100.0%
+   * - ``idft``
+     - 657 of 711, 92.4%
+     - 283 of 285, 99.3%
+   * - ``kb``
+     - 737 of 831, 88.7%
+     - 285 of 298, 95.6%
+   * - ``lin``
+     - 186 of 198, 93.9%
+     - 70 of 76, 92.1%
+   * - ``llr``
+     - 235 of 259, 90.7%
+     - 109 of 129, 84.5%
+   * - ``mmse``
+     - 717 of 865, 82.9%
+     - 294 of 338, 87.0%
+   * - ``pm``
+     - 151 of 151, 100.0%
+     - 88 of 88, 100.0%
+   * - ``qr``
+     - 744 of 780, 95.4%
+     - 334 of 344, 97.1%
+   * - ``rd``
+     - 539 of 568, 94.9%
+     - 265 of 274, 96.7%
+   * - ``white``
+     - 712 of 779, 91.4%
+     - 299 of 326, 91.7%
+   * - ``wr``
+     - 240 of 269, 89.2%
+     - 140 of 140, 100.0%
+   * - total
+     - 5,306 of 5,834, 90.9%
+     - 2,391 of 2,522, 94.8%
+
+All 41 cover points were hit, and the target passed. Without the
+exclusions the totals are 88.4% of 5,999 lines and 93.8% of 2,550
+branches, so the line figure meets 90% only with them. The 236 points that
+remain missed are listed in ``build/coverage/missed.txt``. 87 of them are
+inside functions, among them the saturation arms of the rounding functions,
+and the largest group outside functions is 36 points of ``aly_mmse_step``.
+Some missed points are in code that plainly runs, such as the carry
+selection ``always_comb`` of ``aly_mmse_step`` and the cursor functions of
+``aly_white_cursor``, so Verilator does not count every block. They are not
+excluded, because the cause is not known yet.
+
+Run time
+~~~~~~~~
+
+Coverage slows the testbench builds and runs of ``make test`` but not the
+mutants. The figures below were measured on this machine with
+``/usr/bin/time``, one build at a time at ``-j 2``, while other work kept
+the load between 13 and 18 on its 8 cores, so the processor times compare
+better than the wall-clock times. The runs are those of
+``dv/tb/top/run_tests.sh``, with the same seeds, run one after the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - without coverage
+     - with coverage
+   * - small top-level build, processor time (wall-clock)
+     - 214 s (123 s)
+     - 279 s (334 s)
+   * - large top-level build, processor time (wall-clock)
+     - 482 s (454 s)
+     - 515 s (385 s)
+   * - small runs ``reg_rw_fields`` 1, ``job_random`` 1,
+       ``job_abort_busy`` 1, ``pm_quiesce`` 1, ``job_paced`` 1,
+       ``job_reset_traffic`` 1, ``job_w1c_race`` 1, ``job_comp_lag`` 1,
+       processor time in all
+     - 3.1 s
+     - 5.8 s
+   * - large runs ``job_random`` 1, ``job_abort_dfts`` 1, ``dfts_sizes`` 1,
+       ``dfts_abort`` 1, ``perf_target1_k8`` 0, processor time in all
+     - 30.9 s
+     - 42.7 s
+   * - merge of the 316 runs into three suites (in ``make test``) and
+       ``make coverage``
+     -
+     - 11 s and 1.2 s
+
+gcc optimizes the one function that registers the coverage points so
+slowly that its file alone had compiled for 15 minutes at ``-O2`` when the
+first large build was stopped. The coverage builds therefore compile the
+cold code without optimization, which took that file 54 s, and the rest at
+``-O2`` as before. The small runs slow down more than the large ones,
+because writing the coverage file costs a fixed 0.1 to 0.2 s per run.
+
+``make mutants`` now builds a clean small testbench for its seed instead of
+taking the one that ``make test`` left, which adds one small build at
+``ALY_BUILD_JOBS``. No CI run with coverage has been made yet. From the
+figures above, ``make test`` should take about 1.3 times its 439 s on 8
+cores, and the whole of ``.ci/run`` about 22 minutes on 8 cores and about
+65 minutes on 2, inside the 30 and 120 minutes that CI allows.
+
 Mutants
 -------
 
