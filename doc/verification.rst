@@ -2677,7 +2677,7 @@ the target.
 
 Mutants never count coverage. ``make mutants`` clears ``ALY_COVERAGE`` and
 starts its top-level mutants from a clean testbench that it builds in
-``build/mutants/seed``, because the one that ``make test`` leaves in
+``build/clean``, because the one that ``make test`` leaves in
 ``build/top`` counts coverage.
 
 Exclusions

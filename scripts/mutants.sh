@@ -17,8 +17,9 @@ unset ALY_COVERAGE
 
 # Every top-level mutant starts from the clean testbench of its build. The
 # test suite leaves one in build/top, but with coverage counted, so a clean
-# one is built in the work folder instead.
-seeds=$work/seed
+# one is built in build/clean. It must sit as deep as build/top, because the
+# generated makefiles name the sources by relative path.
+seeds=build/clean
 for build in $(tail -n +2 "$table" | cut -f7 | awk '$1 == "top" {print $2}' | sort -u); do
   rm -rf "${seeds:?}/$build"
   mkdir -p "$seeds"
