@@ -6,7 +6,6 @@ import sys
 
 import numpy as np
 
-ANTENNAS = 8
 SCALE = 512.0
 
 
@@ -17,8 +16,9 @@ def off_index(row, col):
 def check_group(group):
     """Return (failures, ratios) for one decomposition as the port gave it."""
     layers = group["layers"]
+    antennas = group["antennas"]
     failures = []
-    h = np.array([complex(re, im) for re, im in group["h"]]).reshape(ANTENNAS, layers)
+    h = np.array([complex(re, im) for re, im in group["h"]]).reshape(antennas, layers)
     a = np.vstack([h / SCALE, np.eye(layers)])
     perm = group["perm"][:layers]
 
@@ -77,7 +77,7 @@ def check_group(group):
         failures.append(f"|r_diag_inv - 1/R_kk| = {error_inv:.3g}, bound 2^-7")
 
     # rotated REs
-    q1 = q[:ANTENNAS, :]
+    q1 = q[:antennas, :]
     worst_y = 0.0
     for re_item in group["res"]:
         y = np.array([complex(re, im) for re, im in re_item["y"]]) / SCALE

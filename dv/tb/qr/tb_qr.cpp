@@ -12,8 +12,16 @@
 #include "aly_qr.h"
 #include "tb_unit.h"
 
+#ifndef TB_NUM_LAYERS
+#define TB_NUM_LAYERS 4
+#define TB_NUM_ANTENNAS 8
+#endif
+
 namespace {
 
+// build parameters, and the lane counts of the packed items
+constexpr int kLayers = TB_NUM_LAYERS;
+constexpr int kBuildAntennas = TB_NUM_ANTENNAS;
 constexpr int kAntennas = 8;
 constexpr int kLayersMax = 4;
 constexpr int kContexts = 8;
@@ -22,6 +30,7 @@ constexpr int kStatusOk = 0;
 constexpr int kStatusAborted = 4;
 constexpr int32_t kFullScale = (1 << 17) - 1;
 constexpr int kIdleLimit = 20000;
+constexpr int kDrainLimit = 40;
 
 int32_t saturate18(double value) {
   const double rounded = std::floor(value + 0.5);
@@ -76,6 +85,8 @@ struct ChanItem {
   int job = 0;
   Header hdr;
   int group = 0;
+  // group within the job, -1 for the marker
+  int group_index = -1;
   int layer = 0;
   bool layer_last = false;
   std::array<int32_t, kAntennas> h_re{};
@@ -92,6 +103,10 @@ struct ReItem {
   int group = -1;
   // first RE of a group cut short by an abort, or a later RE of its job
   bool dropped = false;
+  // group within the job, -1 for the marker, and whether the RE ends it
+  int group_index = -1;
+  bool group_last = false;
+  bool needs_qr = false;
 };
 
 struct Group {
@@ -140,6 +155,28 @@ struct Pacing {
   double stall = 0.3;
 };
 
+// PM_IDLE of the clock gate and how often the streams pause
+struct GatePlan {
+  int idle_limit = 1;
+  double job_pause = 0.0;
+  double group_pause = 0.0;
+};
+
+// Both streams stop before these item indices until the unit has drained
+// and the pause is over. A forced pause closes the gate on the first idle
+// cycle and reopens it before feeding resumes, as aly_pm does for a unit
+// that is not fed. A pause within a group leaves its first columns in the
+// unit, which must then keep busy high.
+struct Pause {
+  size_t chan = 0;
+  size_t re = 0;
+  bool forced = false;
+  bool within_group = false;
+  int quiet = 0;
+};
+
+enum class PausePhase { kFeed, kDrain, kQuiet, kReopen };
+
 class QrBench {
  public:
   QrBench(int argc, char** argv) : unit_(argc, argv) {}
@@ -158,6 +195,7 @@ class QrBench {
         {"qr_abort_cut", [this] { test_abort_cut(); }},
         {"qr_throughput", [this] { test_throughput(); }},
         {"qr_reset", [this] { test_reset(); }},
+        {"qr_gate", [this] { test_gate(); }},
     });
     write_dump();
     return result;
@@ -168,7 +206,7 @@ class QrBench {
 
   JobSpec random_job(int layers_low, int layers_high) {
     JobSpec job;
-    job.layers = int(unit_.range(layers_low, layers_high));
+    job.layers = int(unit_.range(std::min(layers_low, kLayers), std::min(layers_high, kLayers)));
     job.gran = int(unit_.range(0, 3));
     job.symbols = int(unit_.range(1, 2));
     job.subcarriers = 12 * int(unit_.range(1, 3));
@@ -331,7 +369,7 @@ class QrBench {
 
     // sample rate within a symbol with both inputs always valid
     JobSpec timed = dfts_job(100);
-    timed.layers = 4;
+    timed.layers = kLayers;
     timed.symbols = 2;
     re_out_cycle_.clear();
     std::vector<JobSpec> single = {timed};
@@ -377,11 +415,44 @@ class QrBench {
     run_jobs(jobs, Pacing{0.2, 0.2, 0.3});
   }
 
+  // Jobs of every layer count, linear and aborted ones among them, behind a
+  // clock gate. The streams pause at the end of most jobs and between some
+  // groups, so the gate closes both between jobs and within one.
+  void test_gate() {
+    std::array<int, kLayersMax + 1> layer_jobs{};
+    for (int round = 0; round < 3 && !unit_.stopped(); ++round) {
+      std::vector<JobSpec> jobs;
+      for (int i = 0; i < 10; ++i) {
+        JobSpec job = random_job(1, kLayers);
+        job.layers = 1 + i % kLayers;
+        if (i % 5 == 1) job.linear = true;
+        if (i % 5 == 3) {
+          const int groups = job.symbols * job.subcarriers / gran_size(job.gran);
+          job.aborted = true;
+          job.groups_sent = int(unit_.range(0, groups - 1));
+          job.partial_columns = int(unit_.range(0, job.layers - 1));
+          job.res_sent = int(unit_.range(0, job.symbols * job.subcarriers - 1));
+        }
+        ++layer_jobs[job.layers];
+        jobs.push_back(job);
+      }
+      GatePlan plan;
+      plan.idle_limit = round == 0 ? 1 : int(unit_.range(2, 16));
+      plan.job_pause = 0.8;
+      plan.group_pause = 0.2;
+      run_jobs(jobs, Pacing{0.3, 0.3, 0.3}, -1, &plan);
+    }
+    for (int layers = 1; layers <= kLayers; ++layers)
+      unit_.check(layer_jobs[layers] > 0, "no job of %d layers", layers);
+    unit_.check(gate_closures_ > 0, "the gate never closed");
+    unit_.check(gate_mid_job_closures_ > 0, "the gate never closed within a job");
+  }
+
   // Keep both inputs valid and the output ready, then time the channel
   // columns in the middle of a long G = 2 job.
   void test_throughput() {
     JobSpec job;
-    job.layers = 4;
+    job.layers = kLayers;
     job.gran = 0;
     job.symbols = 1;
     job.subcarriers = 600;
@@ -423,7 +494,7 @@ class QrBench {
         Group group;
         group.job = j;
         group.layers = spec.layers;
-        group.channel.antennas = kAntennas;
+        group.channel.antennas = kBuildAntennas;
         group.channel.layers = spec.layers;
         make_channel(spec, group.channel);
         channels[index] = group.channel;
@@ -438,11 +509,16 @@ class QrBench {
           item.hdr.first = in_symbol == 0 && layer == 0;
           item.hdr.last = in_symbol == groups_per_symbol - 1 && layer == spec.layers - 1;
           item.group = in_symbol;
+          item.group_index = index;
           item.layer = layer;
           item.layer_last = layer == spec.layers - 1;
-          for (int a = 0; a < kAntennas; ++a) {
+          for (int a = 0; a < kBuildAntennas; ++a) {
             item.h_re[a] = int32_t(group.channel.h_re[a][layer]);
             item.h_im[a] = int32_t(group.channel.h_im[a][layer]);
+          }
+          for (int a = kBuildAntennas; a < kAntennas; ++a) {
+            item.h_re[a] = absent_sample();
+            item.h_im[a] = absent_sample();
           }
           chan_items_.push_back(item);
         }
@@ -472,6 +548,9 @@ class QrBench {
         item.hdr.last = subcarrier == spec.subcarriers - 1;
         item.subcarrier = subcarrier;
         item.group = group_ids[group_index];
+        item.group_index = group_index;
+        item.group_last = spec.dfts ? subcarrier == spec.subcarriers - 1 : subcarrier % g == g - 1;
+        item.needs_qr = needs_qr;
         item.dropped = spec.aborted && group_index >= groups_sent && (!spec.dfts || needs_qr);
         make_re(spec, item, channels[group_index]);
         re_items_.push_back(item);
@@ -482,6 +561,7 @@ class QrBench {
                    spec.dfts ? "M" : "G", g);
       ReItem re_marker;
       re_marker.job = j;
+      re_marker.needs_qr = needs_qr;
       re_marker.hdr = chan_marker.hdr;
       re_items_.push_back(re_marker);
     }
@@ -494,7 +574,7 @@ class QrBench {
     int twin_b = int(unit_.range(0, spec.layers - 2));
     if (twin_b >= twin_a) ++twin_b;
     for (int layer = 0; layer < spec.layers; ++layer) {
-      for (int a = 0; a < kAntennas; ++a) {
+      for (int a = 0; a < kBuildAntennas; ++a) {
         if (spec.channel == Channel::kSaturated) {
           channel.h_re[a][layer] = unit_.chance(0.5) ? kFullScale : -kFullScale;
           channel.h_im[a][layer] = unit_.chance(0.5) ? kFullScale : -kFullScale;
@@ -505,17 +585,25 @@ class QrBench {
       }
     }
     if (spec.channel == Channel::kIdentical && spec.layers > 1) {
-      for (int a = 0; a < kAntennas; ++a) {
+      for (int a = 0; a < kBuildAntennas; ++a) {
         channel.h_re[a][twin_b] = channel.h_re[a][twin_a];
         channel.h_im[a][twin_b] = channel.h_im[a][twin_a];
       }
     }
   }
 
+  // A build with fewer antennas must ignore the lanes it lacks, so they
+  // carry random samples rather than the zeros that aly_rd sends.
+  int32_t absent_sample() { return int32_t(unit_.range(-kFullScale, kFullScale)); }
+
   // received RE: random QPSK to 256-QAM points through the channel plus noise
   void make_re(const JobSpec& spec, ReItem& item, const aly_model::ChannelGroup<int64_t>& h) {
+    for (int a = kBuildAntennas; a < kAntennas; ++a) {
+      item.y_re[a] = absent_sample();
+      item.y_im[a] = absent_sample();
+    }
     if (spec.channel == Channel::kSaturated) {
-      for (int a = 0; a < kAntennas; ++a) {
+      for (int a = 0; a < kBuildAntennas; ++a) {
         item.y_re[a] = unit_.chance(0.5) ? kFullScale : -kFullScale;
         item.y_im[a] = unit_.chance(0.5) ? kFullScale : -kFullScale;
       }
@@ -529,7 +617,7 @@ class QrBench {
       x_re[l] = c * double(2 * unit_.range(0, points - 1) - (points - 1));
       x_im[l] = c * double(2 * unit_.range(0, points - 1) - (points - 1));
     }
-    for (int a = 0; a < kAntennas; ++a) {
+    for (int a = 0; a < kBuildAntennas; ++a) {
       double re = 512.0 * (unit_.gauss() / std::sqrt(2.0));
       double im = 512.0 * (unit_.gauss() / std::sqrt(2.0));
       for (int l = 0; l < spec.layers; ++l) {
@@ -648,14 +736,63 @@ class QrBench {
     top().ctx_num_prb[ctx] = spec.dfts ? spec.subcarriers / 12 : 0;
   }
 
+  // Pause at the end of a job, and in a whole CP-OFDM job after a group
+  // whose REs have all been sent, where the unit holds nothing.
+  std::vector<Pause> plan_pauses(const std::vector<JobSpec>& jobs, const GatePlan& plan) {
+    std::vector<Pause> pauses;
+    size_t chan = 0;
+    size_t re = 0;
+    for (int j = 0; j < int(jobs.size()); ++j) {
+      size_t chan_end = chan;
+      while (chan_end < chan_items_.size() && chan_items_[chan_end].job == j) ++chan_end;
+      size_t re_end = re;
+      while (re_end < re_items_.size() && re_items_[re_end].job == j) ++re_end;
+      const JobSpec& spec = jobs[j];
+      const int groups = spec.symbols * spec.subcarriers / gran_size(spec.gran);
+      if (!spec.aborted && !spec.dfts) {
+        for (int group = 0; group + 1 < groups; ++group) {
+          if (!unit_.chance(plan.group_pause)) continue;
+          Pause cut;
+          cut.chan = chan;
+          while (cut.chan < chan_end && chan_items_[cut.chan].group_index >= 0 &&
+                 chan_items_[cut.chan].group_index <= group)
+            ++cut.chan;
+          cut.re = re;
+          while (cut.re < re_end && re_items_[cut.re].group_index >= 0 &&
+                 re_items_[cut.re].group_index <= group)
+            ++cut.re;
+          if (!spec.linear && spec.layers > 1 && unit_.chance(0.5)) {
+            cut.within_group = true;
+            cut.chan += size_t(unit_.range(1, spec.layers - 1));
+          }
+          pauses.push_back(cut);
+        }
+      }
+      if (unit_.chance(plan.job_pause)) pauses.push_back(Pause{chan_end, re_end});
+      chan = chan_end;
+      re = re_end;
+    }
+    for (Pause& cut : pauses) {
+      cut.forced = !cut.within_group && unit_.chance(0.4);
+      cut.quiet = int(cut.forced ? unit_.range(1, 30) : unit_.range(0, 3 * plan.idle_limit));
+      if (cut.within_group) cut.quiet = int(unit_.range(plan.idle_limit, 3 * plan.idle_limit + 2));
+    }
+    return pauses;
+  }
+
   // Run the jobs through the unit. A context is loaded for a job only after
   // the previous job on that tag has left the output, because the context
-  // table holds a job unchanged until its completion.
-  void run_jobs(const std::vector<JobSpec>& jobs, const Pacing& pacing, int64_t stop_after = -1) {
+  // table holds a job unchanged until its completion. With a gate plan the
+  // unit runs on a clock gate that the testbench keeps by the rules of
+  // aly_pm, and the streams pause where the plan says.
+  void run_jobs(const std::vector<JobSpec>& jobs, const Pacing& pacing, int64_t stop_after = -1,
+                const GatePlan* plan = nullptr) {
     archive_groups();
     chan_items_.clear();
     re_items_.clear();
     build_streams(jobs);
+    std::vector<Pause> pauses;
+    if (plan) pauses = plan_pauses(jobs, *plan);
     top().gate_open = 1;
     top().rot_ready = 0;
     drive_chan(nullptr);
@@ -678,6 +815,26 @@ class QrBench {
     int idle = 0;
     int jobs_done = 0;
     uint64_t start = unit_.cycle();
+
+    // complete groups and channel markers in the unit, per job, and jobs
+    // with the columns of an unfinished group in the unit
+    std::vector<int> held(jobs.size(), 0);
+    int held_total = 0;
+    std::vector<bool> partial(jobs.size(), false);
+    int partial_total = 0;
+    int partial_idle = 0;
+    uint64_t partial_idle_first = 0;
+
+    // clock gate and pause state
+    bool open = true;
+    int gate_idle = 0;
+    size_t pause = 0;
+    PausePhase phase = PausePhase::kFeed;
+    int phase_cycles = 0;
+    int closures = 0;
+    int closed_cycles = 0;
+    int mid_job_closures = 0;
+    int partial_closures = 0;
 
     while (out_next < re_items_.size() && re_items_[out_next].dropped) ++out_next;
     while (out_next < re_items_.size() && !unit_.stopped()) {
@@ -707,12 +864,18 @@ class QrBench {
         loaded[ctx] = j;
       }
 
+      // hold both streams at the next pause until it has been served
+      const bool pausing = pause < pauses.size();
+      const bool feeding = !pausing || phase == PausePhase::kFeed;
+      const size_t chan_limit = pausing ? pauses[pause].chan : chan_items_.size();
+      const size_t re_limit = pausing ? pauses[pause].re : re_items_.size();
+
       // present inputs, holding each until it is taken
-      if (!chan_presenting && chan_next < chan_items_.size() &&
+      if (!chan_presenting && feeding && chan_next < chan_limit &&
           loaded[chan_items_[chan_next].hdr.ctx] == chan_items_[chan_next].job &&
           !unit_.chance(pacing.chan_gap))
         chan_presenting = true;
-      if (!re_presenting && re_next < re_items_.size() &&
+      if (!re_presenting && feeding && re_next < re_limit &&
           loaded[re_items_[re_next].hdr.ctx] == re_items_[re_next].job &&
           !unit_.chance(pacing.re_gap))
         re_presenting = true;
@@ -720,12 +883,29 @@ class QrBench {
       drive_re(re_presenting ? &re_items_[re_next] : nullptr);
       const bool ready = !unit_.chance(pacing.stall);
       top().rot_ready = ready;
+      top().gate_open = open;
       unit_.eval();
       if (re_next > out_next)
         unit_.check(top().busy, "busy low with %zu REs in the unit", re_next - out_next);
+      if (held_total > 0)
+        unit_.check(top().busy, "busy low with %d groups or channel markers in the unit",
+                    held_total);
+      if (plan && partial_total > 0 && !top().busy && open) {
+        if (partial_idle++ == 0) partial_idle_first = unit_.cycle();
+      }
+
+      // A closed gate gives the unit no clock edge, so nothing may move and
+      // busy, which held the gate open, must stay low.
+      if (!open) {
+        ++closed_cycles;
+        unit_.check(!top().chan_ready && !top().re_ready,
+                    "rd_qr_chan_ready or rd_qr_re_ready high with the gate closed");
+        unit_.check(!top().rot_valid, "qr_disp_valid high with the gate closed");
+        unit_.check(!top().busy, "busy high with the gate closed");
+      }
 
       bool moved = false;
-      if (top().rot_valid) {
+      if (open && top().rot_valid) {
         const RotItem seen = read_output();
         if (was_stalled)
           unit_.check(seen == stalled_item, "rot item changed while stalled");
@@ -733,11 +913,20 @@ class QrBench {
           moved = true;
           compare(seen, out_next);
           re_out_cycle_.push_back(unit_.cycle() - start);
-          if (re_items_[out_next].hdr.marker) {
-            job_done[re_items_[out_next].job] = true;
+          const ReItem& left = re_items_[out_next];
+          if (left.hdr.marker) {
+            held_total -= held[left.job];
+            held[left.job] = 0;
+            if (partial[left.job]) --partial_total;
+            partial[left.job] = false;
+            job_done[left.job] = true;
             ++jobs_done;
-            unit_.note("job %d (ctx %d) complete, %d of %zu", re_items_[out_next].job,
-                       re_items_[out_next].hdr.ctx, jobs_done, jobs.size());
+            unit_.note("job %d (ctx %d) complete, %d of %zu", left.job, left.hdr.ctx, jobs_done,
+                       jobs.size());
+          } else if (left.needs_qr && left.group >= 0 && left.group_last &&
+                     held[left.job] > 0) {
+            --held[left.job];
+            --held_total;
           }
           ++out_next;
           while (out_next < re_items_.size() && re_items_[out_next].dropped) ++out_next;
@@ -746,18 +935,34 @@ class QrBench {
           was_stalled = true;
           stalled_item = seen;
         }
-      } else {
+      } else if (open) {
         unit_.check(!was_stalled, "rot_valid dropped before the item was taken");
         was_stalled = false;
       }
-      if (chan_presenting && top().chan_ready) {
+      if (open && chan_presenting && top().chan_ready) {
         moved = true;
-        if (chan_items_[chan_next].layer_last && !chan_items_[chan_next].hdr.marker)
+        const ChanItem& taken = chan_items_[chan_next];
+        if (taken.layer_last && !taken.hdr.marker)
           group_accept_cycle_.push_back(unit_.cycle() - start);
+        const JobSpec& spec = jobs[taken.job];
+        if (!spec.linear && spec.layers != 1) {
+          if (!taken.hdr.marker && taken.layer == 0) {
+            partial[taken.job] = true;
+            ++partial_total;
+          }
+          if (taken.hdr.marker || taken.layer_last) {
+            ++held[taken.job];
+            ++held_total;
+          }
+          if (taken.layer_last) {
+            partial[taken.job] = false;
+            --partial_total;
+          }
+        }
         ++chan_next;
         chan_presenting = false;
       }
-      if (re_presenting && top().re_ready) {
+      if (open && re_presenting && top().re_ready) {
         moved = true;
         ++re_next;
         re_presenting = false;
@@ -769,12 +974,78 @@ class QrBench {
                    out_next, re_items_.size());
         break;
       }
-      unit_.tick();
+      const bool wake = top().chan_valid || top().re_valid;
+      const bool busy = top().busy;
+      if (open && !unit_.tick()) break;
+
+      // serve the pause
+      bool reopen = false;
+      bool not_fed = false;
+      if (pausing) {
+        const Pause& now = pauses[pause];
+        ++phase_cycles;
+        switch (phase) {
+          case PausePhase::kFeed:
+            if (chan_next == now.chan && re_next == now.re && out_next >= re_next &&
+                !chan_presenting && !re_presenting) {
+              phase = now.within_group ? PausePhase::kQuiet : PausePhase::kDrain;
+              phase_cycles = 0;
+            }
+            break;
+          case PausePhase::kDrain:
+            not_fed = now.forced;
+            if (!busy) {
+              phase = PausePhase::kQuiet;
+              phase_cycles = 0;
+            } else if (phase_cycles > kDrainLimit) {
+              unit_.fail("busy still high %d cycles after every item left, at pause %zu",
+                         kDrainLimit, pause);
+              phase = PausePhase::kQuiet;
+              phase_cycles = 0;
+            }
+            break;
+          case PausePhase::kQuiet:
+            not_fed = now.forced;
+            if (now.forced ? (!open && phase_cycles >= now.quiet) : phase_cycles >= now.quiet) {
+              phase = now.forced ? PausePhase::kReopen : PausePhase::kFeed;
+              phase_cycles = 0;
+              if (!now.forced) ++pause;
+            }
+            if (now.forced && open && phase_cycles > kDrainLimit) {
+              unit_.fail("the gate of an idle unit did not close at pause %zu", pause);
+              phase = PausePhase::kReopen;
+            }
+            break;
+          case PausePhase::kReopen:
+            // Feed only after a cycle that saw the registered open state.
+            reopen = true;
+            if (open) {
+              phase = PausePhase::kFeed;
+              phase_cycles = 0;
+              ++pause;
+            }
+            break;
+        }
+      }
+
+      // registered open state of the gate for the next cycle
+      if (!plan) {
+      } else if (wake || busy || reopen) {
+        gate_idle = 0;
+        open = true;
+      } else if (open && (not_fed || ++gate_idle >= plan->idle_limit)) {
+        open = false;
+        gate_idle = 0;
+        ++closures;
+        if (re_next > 0 && !re_items_[re_next - 1].hdr.marker) ++mid_job_closures;
+        if (partial_total > 0) ++partial_closures;
+      }
     }
 
     // The unit must go idle once everything has left.
     drive_chan(nullptr);
     drive_re(nullptr);
+    top().gate_open = 1;
     for (int i = 0; i < 20 && !unit_.stopped(); ++i) {
       unit_.eval();
       unit_.check(!top().rot_valid, "rot item beyond the last RE");
@@ -783,6 +1054,18 @@ class QrBench {
     unit_.eval();
     unit_.check(!top().busy, "busy still high after every item has left");
     unit_.note("%zu rot items checked, %zu groups decomposed", out_next, groups_.size());
+    if (plan) {
+      unit_.check(partial_idle == 0,
+                  "busy low on %d open cycles with the columns of an unfinished group in the "
+                  "unit, first at cycle %llu",
+                  partial_idle, (unsigned long long)partial_idle_first);
+      unit_.note("RESULT PM_IDLE %d: gate closed %d times (%d within a job, %d on an unfinished "
+                 "group), for %d cycles, %zu pauses",
+                 plan->idle_limit, closures, mid_job_closures, partial_closures, closed_cycles,
+                 pauses.size());
+      gate_closures_ += closures;
+      gate_mid_job_closures_ += mid_job_closures;
+    }
   }
 
   void compare(const RotItem& seen, size_t index) {
@@ -839,8 +1122,9 @@ class QrBench {
     }
     archive_groups();
     for (const Group& group : archive_) {
-      std::fprintf(file, "{\"layers\": %d, \"h\": [", group.layers);
-      for (int a = 0; a < kAntennas; ++a)
+      std::fprintf(file, "{\"layers\": %d, \"antennas\": %d, \"h\": [", group.layers,
+                   kBuildAntennas);
+      for (int a = 0; a < kBuildAntennas; ++a)
         for (int l = 0; l < group.layers; ++l)
           std::fprintf(file, "%s[%lld, %lld]", (a || l) ? ", " : "",
                        (long long)group.channel.h_re[a][l], (long long)group.channel.h_im[a][l]);
@@ -855,7 +1139,7 @@ class QrBench {
       std::fprintf(file, "], \"res\": [");
       for (size_t r = 0; r < group.seen_y.size(); ++r) {
         std::fprintf(file, "%s{\"y\": [", r ? ", " : "");
-        for (int a = 0; a < kAntennas; ++a)
+        for (int a = 0; a < kBuildAntennas; ++a)
           std::fprintf(file, "%s[%d, %d]", a ? ", " : "", group.seen_in[r][2 * a],
                        group.seen_in[r][2 * a + 1]);
         std::fprintf(file, "], \"y_rot\": [");
@@ -884,6 +1168,8 @@ class QrBench {
   std::vector<ReItem> expected_log_;
   std::vector<uint64_t> group_accept_cycle_;
   std::vector<uint64_t> re_out_cycle_;
+  int gate_closures_ = 0;
+  int gate_mid_job_closures_ = 0;
 };
 
 }  // namespace
