@@ -25,6 +25,7 @@ qr    qr_dfts_abort 1 2 3 4
 qr    qr_abort_cut  1 2 3 4
 qr    qr_throughput 1
 qr    qr_reset      1 2
+qr    qr_gate       1 2
 kb    kb_random     1 2 3
 kb    kb_modulation 1 2
 kb    kb_corner     1 2
@@ -60,6 +61,23 @@ mmse_small mmse_corners 1 2
 mmse_small mmse_abort   1 2 3
 mmse_small mmse_abort_cut 1 2 3
 mmse_small mmse_reset   1 2
+qr_small qr_random     1 2
+qr_small qr_identical  1
+qr_small qr_saturated  1
+qr_small qr_linear     1
+qr_small qr_abort      1 2
+qr_small qr_abort_cut  1 2
+qr_small qr_throughput 1
+qr_small qr_reset      1
+qr_small qr_gate       1 2
+kb_small kb_random     1 2
+kb_small kb_modulation 1 2
+kb_small kb_corner     1
+kb_small kb_tie        1
+kb_small kb_mixed      1
+kb_small kb_throughput 1
+kb_small kb_reset      1
+kb_small kb_gated      1
 "
 
 # RTL of one unit directory, as the large build lists it, with its checkers
@@ -135,7 +153,7 @@ run_one() {
     timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" \
       +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     status=$?
-    if [ $status -eq 0 ] && [ "$name" = qr ]; then
+    if [ $status -eq 0 ] && [ "${name%_small}" = qr ]; then
       python3 dv/tb/qr/check_qr.py "$dump" >> "$log" 2>&1
       status=$?
     fi
@@ -155,12 +173,17 @@ run_one() {
   fi
 }
 
-for unit in arith qr kb idft mmse mmse_small white; do
+for unit in arith qr qr_small kb kb_small idft mmse mmse_small white; do
   echo "$tests" | grep -q "^$unit .*$pattern" || continue
   case $unit in
     arith) build arith qr qr "" dv/tb/arith/tb_arith.cpp ;;
     qr) build qr qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" dv/tb/qr/tb_qr.cpp ;;
+    qr_small) build qr_small qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" \
+      dv/tb/qr/tb_qr.cpp -GNUM_LAYERS=2 -GNUM_ANTENNAS=4 \
+      -CFLAGS "-DTB_NUM_LAYERS=2 -DTB_NUM_ANTENNAS=4" ;;
     kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker" dv/tb/kb/tb_kb.cpp ;;
+    kb_small) build kb_small kb kb "aly_kb_level_checker aly_kb_array_checker" dv/tb/kb/tb_kb.cpp \
+      -GNUM_LAYERS=2 -GKBEST_MAX=8 -CFLAGS "-DTB_NUM_LAYERS=2 -DTB_KBEST_MAX=8 -DTB_NUM_ANTENNAS=4" ;;
     idft) build idft idft idft "" dv/tb/idft/tb_idft.cpp ;;
     mmse) build mmse mmse mmse "aly_mmse_gram_checker aly_mmse_finish_checker aly_mmse_apply_checker aly_mmse_ginv_checker aly_mmse_step_checker aly_mmse_step_bind" dv/tb/mmse/tb_mmse.cpp ;;
     mmse_small) build mmse_small mmse mmse "aly_mmse_gram_checker aly_mmse_finish_checker aly_mmse_apply_checker aly_mmse_ginv_checker aly_mmse_step_checker aly_mmse_step_bind" \

@@ -16,6 +16,12 @@
 #include "aly_qr.h"
 #include "tb_unit.h"
 
+#ifndef TB_NUM_LAYERS
+#define TB_NUM_LAYERS 4
+#define TB_KBEST_MAX 16
+#define TB_NUM_ANTENNAS 8
+#endif
+
 namespace {
 
 using aly_model::Candidate;
@@ -23,7 +29,11 @@ using aly_model::KbLevels;
 using aly_model::KbVector;
 using aly_model::Path;
 
-constexpr int kAntennas = 8;
+// build parameters: layers, the largest K code (0, 1, 2 for K = 4, 8, 16)
+// and the antennas of the channels that the vectors come from
+constexpr int kLayers = TB_NUM_LAYERS;
+constexpr int kCodeMax = TB_KBEST_MAX == 16 ? 2 : 1;
+constexpr int kAntennas = TB_NUM_ANTENNAS;
 constexpr int kLayersMax = 4;
 constexpr int kLevelsMax = 8;
 constexpr int kListMax = 17;
@@ -102,29 +112,45 @@ class KbBench {
     run_vectors(vectors, Pacing{0.3, 0.3});
   }
 
-  // every modulation at every K, four layers, all positions alike
+  // every modulation at every K of the build, all layers, all positions
+  // alike, seeded and unseeded in turn
   void test_modulation() {
     std::vector<Vector> vectors;
     for (int modulation = 0; modulation < 4; ++modulation)
-      for (int k_code = 0; k_code < 3; ++k_code)
+      for (int k_code = 0; k_code <= kCodeMax; ++k_code)
         for (int i = 0; i < 16; ++i) {
           Draw draw;
-          draw.layers_low = 4;
+          draw.layers_low = kLayers;
           draw.k_code = k_code;
           draw.modulation = modulation;
           draw.mixed = false;
+          draw.seed_chance = i % 2 == 0 ? 1.0 : 0.0;
           vectors.push_back(channel_vector(draw));
         }
     run_vectors(vectors, Pacing{0.2, 0.4});
+
+    // count the lists of each case
+    std::array<std::array<std::array<int, 2>, 3>, 4> lists{};
+    for (const Vector& vector : vectors)
+      ++lists[vector.model.mod_sorted[0]][vector.kbest][vector.seeded ? 1 : 0];
+    for (int modulation = 0; modulation < 4; ++modulation)
+      for (int k_code = 0; k_code <= kCodeMax; ++k_code) {
+        unit_.note("RESULT modulation %d, K = %d: %d seeded and %d unseeded vectors",
+                   modulation, k_of_code(k_code), lists[modulation][k_code][1],
+                   lists[modulation][k_code][0]);
+        unit_.check(lists[modulation][k_code][0] > 0 && lists[modulation][k_code][1] > 0,
+                    "modulation %d, K = %d lacks a seeded or an unseeded list", modulation,
+                    k_of_code(k_code));
+      }
   }
 
-  // QPSK at K = 16, high SNR where every survivor shares bits, 256-QAM
+  // QPSK at the largest K, high SNR where every survivor shares bits, 256-QAM
   // where one parent gives both survivors of a turn, and saturated inputs
   void test_corner() {
     std::vector<Vector> vectors;
     for (int i = 0; i < 40; ++i) {
       Draw draw;
-      draw.k_code = 2;
+      draw.k_code = kCodeMax;
       draw.modulation = 0;
       draw.mixed = false;
       vectors.push_back(channel_vector(draw));
@@ -197,14 +223,14 @@ class KbBench {
     }
   }
 
-  // Feed 4-layer vectors without gaps or backpressure and time the middle
+  // Feed vectors of the most layers without gaps or backpressure and time the middle
   // of each run. The engine must take one vector every K/2 cycles.
   void test_throughput() {
-    for (int k_code = 0; k_code < 3 && !unit_.stopped(); ++k_code) {
+    for (int k_code = 0; k_code <= kCodeMax && !unit_.stopped(); ++k_code) {
       std::vector<Vector> vectors;
       for (int i = 0; i < 400; ++i) {
         Draw draw;
-        draw.layers_low = 4;
+        draw.layers_low = kLayers;
         draw.k_code = k_code;
         draw.seed_chance = 1.0;
         vectors.push_back(channel_vector(draw));
@@ -220,8 +246,9 @@ class KbBench {
       const double accepted = double(accept_cycle_[last] - accept_cycle_[first]) / (last - first);
       const double interval = double(list_cycle_[last] - list_cycle_[first]) / (last - first);
       const double limit = k_of_code(k_code) / 2.0;
-      unit_.note("RESULT K = %d: %.3f cycles per 4-layer list out, %.3f per vector in (limit %.0f)",
-                 k_of_code(k_code), interval, accepted, limit);
+      unit_.note("RESULT K = %d: %.3f cycles per %d-layer list out, %.3f per vector in "
+                 "(limit %.0f)",
+                 k_of_code(k_code), interval, kLayers, accepted, limit);
       unit_.check(interval <= limit + 1e-9, "K = %d: %.3f cycles per vector exceeds %.0f",
                   k_of_code(k_code), interval, limit);
     }
@@ -230,8 +257,9 @@ class KbBench {
   // a rotated RE from a random channel, through the model's QR
   Vector channel_vector(const Draw& draw) {
     Vector vector;
-    const int layers = int(unit_.range(draw.layers_low, draw.layers_high));
-    vector.kbest = draw.k_code >= 0 ? draw.k_code : int(unit_.range(0, 2));
+    const int layers = int(unit_.range(std::min(draw.layers_low, kLayers),
+                                       std::min(draw.layers_high, kLayers)));
+    vector.kbest = draw.k_code >= 0 ? draw.k_code : int(unit_.range(0, kCodeMax));
     std::array<int, 4> mods{};
     const int common = draw.modulation >= 0 ? draw.modulation : int(unit_.range(0, 3));
     for (int l = 0; l < layers; ++l)
@@ -292,8 +320,8 @@ class KbBench {
   // every input at full scale, as zero noise variance gives after the floor
   Vector saturated_vector() {
     Vector vector;
-    const int layers = int(unit_.range(2, 4));
-    vector.kbest = int(unit_.range(0, 2));
+    const int layers = int(unit_.range(std::min(2, kLayers), kLayers));
+    vector.kbest = int(unit_.range(0, kCodeMax));
     vector.model.layers = layers;
     for (int i = 0; i < layers; ++i) {
       vector.model.mod_sorted[i] = int(unit_.range(0, 3));
@@ -318,8 +346,8 @@ class KbBench {
   // parents.
   Vector tie_vector() {
     Vector vector;
-    const int layers = int(unit_.range(2, 4));
-    vector.kbest = int(unit_.range(0, 2));
+    const int layers = int(unit_.range(std::min(2, kLayers), kLayers));
+    vector.kbest = int(unit_.range(0, kCodeMax));
     vector.model.layers = layers;
     const bool interfere = unit_.chance(0.3);
     for (int i = 0; i < layers; ++i) {
@@ -788,7 +816,9 @@ class KbBench {
         presenting = false;
         moved = true;
       }
-      const bool wake = presenting || top().busy;
+      // Take the offer as driven in this cycle, because an accepted vector
+      // still wakes the gate on the edge that takes it.
+      const bool wake = top().vector_valid || top().busy;
       if (open) {
         if (!unit_.tick()) break;
       } else {

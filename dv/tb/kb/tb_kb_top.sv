@@ -2,37 +2,40 @@
 
 module tb_kb_top
   import aly_pkg::*;
-(
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     gate_open,
-    output logic                     busy,
+#(
+    parameter int unsigned NUM_LAYERS = LAYERS_MAX,
+    parameter int unsigned KBEST_MAX  = K_MAX
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               gate_open,
+    output logic               busy,
     // vector in
-    input  logic                     vector_valid,
-    output logic                     vector_ready,
-    input  logic        [       2:0] vector_ctx,
-    input  logic        [       1:0] vector_kbest,
-    input  logic        [       2:0] vector_layers,
-    input  logic        [       1:0] vector_mod         [LAYERS_MAX],
-    input  logic signed [      19:0] vector_y_re        [LAYERS_MAX],
-    input  logic signed [      19:0] vector_y_im        [LAYERS_MAX],
-    input  logic signed [      19:0] vector_r_diag      [LAYERS_MAX],
-    input  logic        [      17:0] vector_r_diag_inv  [LAYERS_MAX],
-    input  logic signed [      19:0] vector_r_off_re    [OFF_DIAG_MAX],
-    input  logic signed [      19:0] vector_r_off_im    [OFF_DIAG_MAX],
-    input  logic                     vector_seed_valid,
-    input  logic signed [       4:0] vector_seed        [LEVELS_MAX],
+    input  logic               vector_valid,
+    output logic               vector_ready,
+    input  logic        [ 2:0] vector_ctx,
+    input  logic        [ 1:0] vector_kbest,
+    input  logic        [ 2:0] vector_layers,
+    input  logic        [ 1:0] vector_mod         [         LAYERS_MAX],
+    input  logic signed [19:0] vector_y_re        [         LAYERS_MAX],
+    input  logic signed [19:0] vector_y_im        [         LAYERS_MAX],
+    input  logic signed [19:0] vector_r_diag      [         LAYERS_MAX],
+    input  logic        [17:0] vector_r_diag_inv  [         LAYERS_MAX],
+    input  logic signed [19:0] vector_r_off_re    [       OFF_DIAG_MAX],
+    input  logic signed [19:0] vector_r_off_im    [       OFF_DIAG_MAX],
+    input  logic               vector_seed_valid,
+    input  logic signed [ 4:0] vector_seed        [         LEVELS_MAX],
     // list out
-    output logic                     list_valid,
-    input  logic                     list_ready,
-    output logic        [       2:0] list_ctx,
-    output logic                     list_entry_valid   [LIST_MAX],
-    output logic        [      23:0] list_entry_distance[LIST_MAX],
-    output logic signed [       4:0] list_entry_sym     [LIST_MAX*LEVELS_MAX]
+    output logic               list_valid,
+    input  logic               list_ready,
+    output logic        [ 2:0] list_ctx,
+    output logic               list_entry_valid   [           LIST_MAX],
+    output logic        [23:0] list_entry_distance[           LIST_MAX],
+    output logic signed [ 4:0] list_entry_sym     [LIST_MAX*LEVELS_MAX]
 );
 
   kb_vector_t vector;
-  kb_list_t list;
+  kb_list_t   list;
 
   // pack the vector
   always_comb begin
@@ -70,8 +73,8 @@ module tb_kb_top
   end
 
   aly_kb #(
-      .NUM_LAYERS(LAYERS_MAX),
-      .KBEST_MAX (K_MAX)
+      .NUM_LAYERS(NUM_LAYERS),
+      .KBEST_MAX (KBEST_MAX)
   ) u_kb (
       .clk           (clk),
       .rst_n         (rst_n),
