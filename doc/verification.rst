@@ -292,10 +292,29 @@ Unit testbenches
 
 The reciprocal square root and reciprocal blocks, ``aly_qr``, the
 ``aly_kb`` engine, ``aly_idft`` and ``aly_white`` have testbenches of their own. Each is a C++ program built
-by Verilator around a small SystemVerilog top that instantiates the unit with
-the large build's parameters and turns its packed stream items into plain
-ports. Assertions are on (``--assert -DALY_ASSERT``), with the unit's checker
-and bind files, ``aly_common_bind.sv`` and the common checkers compiled in.
+by Verilator around a small SystemVerilog top that instantiates the unit and
+turns its packed stream items into plain ports. The tops default to the large
+build's parameters. The tops of ``aly_qr``, the ``aly_kb`` engine and
+``aly_mmse`` also take the small build's values, which the script passes as
+``-G`` options, with the same values given to the C++ code as ``TB_``
+macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build directory
+     - parameters
+   * - ``build/unit/qr_small``
+     - ``NUM_LAYERS`` 2, ``NUM_ANTENNAS`` 4
+   * - ``build/unit/kb_small``
+     - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 8
+   * - ``build/unit/mmse_small``
+     - ``NUM_LAYERS`` 2, ``NUM_ANTENNAS`` 4, ``DFTS_EN`` 0
+
+``aly_idft`` and ``aly_white`` are not part of the small build, so they run
+the large build's parameters only. Assertions are on (``--assert
+-DALY_ASSERT``), with the unit's checker and bind files,
+``aly_common_bind.sv`` and the common checkers compiled in.
 The RTL of a unit is every file of its directory in ``rtl/large.f``, with
 ``rtl/pkg/aly_pkg.sv``, the common wrappers and any other file that the
 unit's own list (``rtl/<unit>.f``) adds, such as the arithmetic blocks that
@@ -329,7 +348,7 @@ unit's own list (``rtl/<unit>.f``) adds, such as the arithmetic blocks that
      - the whitening arithmetic of ``numerics.rst`` in Python integers,
        checked against the dumped port values
    * - ``dv/tb/run_unit_tests.sh``
-     - builds the five programs, runs every test on its fixed seeds
+     - builds the testbenches, runs every test on its fixed seeds
 
 Running
 ~~~~~~~
@@ -345,14 +364,16 @@ You run the whole suite, or the tests whose name matches a pattern, with
 
 The script builds each testbench into ``build/unit/<unit>`` with
 ``-j 2``, runs every test once per seed of the list at its top, writes a log
-per run to ``build/unit/logs``, prints the ``RESULT`` lines of each run and
-ends with ``N passed, M failed``. It exits non-zero on any failure, and a
+per run to ``build/unit/logs`` (``small_<test>_<seed>.log`` for a small
+build), prints the ``RESULT`` lines of each run and ends with ``N passed, M failed``. It exits non-zero on any failure, and a
 build that fails, a missing binary, a crash or a time-out counts as a
 failure of every run it affects. After each ``aly_qr`` run it checks the
 dump with ``check_qr.py``, and after each ``aly_white`` run with
 ``check_white.py``, whose failure fails the run. A clean build takes
 about five minutes, most of it for the engine, and the runs less than a
-minute.
+minute. The two small builds of ``aly_qr`` and ``aly_kb`` add about two
+minutes: their clean builds and runs took 132 s with ``-j 2`` on 8 cores
+shared with other jobs (load average about 17), of which 13 s were runs.
 
 Every flop starts from a random value, and the seed sets both the
 testbench's random stream (mixed with the test name) and Verilator's. A run
@@ -418,41 +439,51 @@ Tests
    * - test
      - stimulus
      - seeds
+     - seeds, small build
    * - ``arith_table``
      - every table index of both blocks at every shift that reaches it, at
        both bucket edges and one value inside, one input per cycle
      - 1 2
+     -
    * - ``arith_random``
      - 20,000 random inputs per block, uniform and log-uniform, powers of two
        and four and their neighbours, zero and full scale, with 30% gaps
      - 1 2 3
+     -
    * - ``arith_reset``
      - 20 resets with both pipelines full; nothing from before a reset may
        come out after it
      - 1 2
+     -
    * - ``qr_random``
      - 14 jobs of 2 to 4 layers, every G, 1 or 2 symbols, 1 to 3 PRBs, SNR of
        0 to 40 dB, 30% input gaps and output backpressure, contexts reused
      - 1 2 3
+     - 1 2
    * - ``qr_identical``
      - two identical channel columns in every group
      - 1 2
+     - 1
    * - ``qr_saturated``
      - every channel and RE component at ±(2^17 − 1), as zero noise variance
        gives after normalization
      - 1 2
+     - 1
    * - ``qr_linear``
      - linear and single-layer jobs between K-best jobs, then a linear job
        with no gaps whose pass-through rate must be one item per cycle
      - 1 2
+     - 1
    * - ``qr_layers``
      - jobs of 2 and 3 layers only
      - 1 2
+     -
    * - ``qr_abort``
      - every other job aborted: its chan stream stops after a random number
        of groups, possibly part-way through a group, and its re stream after a
        random number of REs, each followed by an ABORTED marker
      - 1 2 3 4 5
+     - 1 2
    * - ``qr_dfts``
      - DFT-spread jobs with one channel group per symbol, of 12, 324 and
        3,240 samples and of random sizes among the 53, with a random
@@ -460,50 +491,84 @@ Tests
        30% input gaps and 40% backpressure, then a 4-layer job of 1,200
        samples with no gaps whose rate must be one sample per 2 cycles
      - 1 2 3
+     -
    * - ``qr_dfts_abort``
      - every other DFT-spread job aborted in the middle of a symbol whose
        group has arrived, with later groups and part of a group left for the
        marker to drop
      - 1 2 3 4
+     -
    * - ``qr_throughput``
-     - one 4-layer job at G = 2 with 300 groups, both inputs always valid,
-       the output always ready
+     - one job of the largest layer count at G = 2 with 300 groups, both
+       inputs always valid, the output always ready
+     - 1
      - 1
    * - ``qr_reset``
      - three resets in mid-traffic with every ready and ``qr_disp_valid``
        checked low during reset and until the first edge after it, then new
        jobs on the same contexts
      - 1 2
+     - 1
+   * - ``qr_abort_cut``
+     - jobs whose chan stream stops within a group while their REs run on
+       into that group and past it, with K-best, linear and single-layer
+       jobs, so cut REs are dropped with and without a decomposition
+     - 1 2 3 4
+     - 1 2
+   * - ``qr_gate``
+     - three rounds of 10 jobs of 1 to 4 layers (1 or 2 in the small build),
+       linear and aborted jobs among them, behind a clock gate that the
+       testbench keeps by the rules of ``units/aly_pm.rst``, with PM_IDLE 1
+       in the first round and 2 to 16 after. Both streams pause at the end
+       of 80% of the jobs and at 20% of the group boundaries of whole
+       CP-OFDM jobs, and half of the latter stop after the first 1 to L − 1
+       columns of the next group. Two pauses in five close the gate on the
+       first idle cycle, keep it closed for 1 to 30 cycles and reopen it,
+       feeding only after a cycle with the registered open state high, as
+       for a unit that is not fed. The
+       others leave it to the idle rule, and a valid offered while the gate
+       is closed opens it
+     - 1 2
+     - 1 2
    * - ``kb_random``
      - 240 vectors from random channels through the model's QR, 2 to 4
        layers, random K, mixed modulations per position, SNR of 0 to 40 dB,
        half seeded, 30% gaps and backpressure
      - 1 2 3
+     - 1 2
    * - ``kb_modulation``
-     - 16 four-layer vectors for every modulation at every K
+     - 16 vectors of the build's largest layer count for every modulation
+       at every K, seeded and unseeded in turn; every case must occur
+     - 1 2
      - 1 2
    * - ``kb_corner``
-     - QPSK at K = 16 (levels with fewer children than K), 40 dB vectors
-       whose survivors all share a bit, 256-QAM at 30 dB where one parent
-       gives both survivors of a pair, and full-scale inputs; each case must
-       occur at least once
+     - QPSK at the largest K (levels with fewer children than K), 40 dB
+       vectors whose survivors all share a bit, 256-QAM at 30 dB where one
+       parent gives both survivors of a pair, and full-scale inputs; each
+       case must occur at least once
      - 1 2
+     - 1
    * - ``kb_tie``
      - rotated components exactly on a midpoint between two points, with
        R_ii = 64 and no or integer interference, so residual and distance ties
        are everywhere
      - 1 2
+     - 1
    * - ``kb_mixed``
      - 240 vectors of different K, 1 to 4 layers and modulations back to
        back, with no or few gaps, and ``gate_open`` low on 10% of cycles
      - 1 2 3
+     - 1
    * - ``kb_throughput``
-     - 400 four-layer vectors per K with no gaps and no backpressure
+     - 400 vectors of the largest layer count per K with no gaps and no
+       backpressure
+     - 1
      - 1
    * - ``kb_reset``
      - three resets in mid-traffic with ``kb_coll_valid`` and ``busy`` checked
        low during reset, then a clean run
      - 1 2
+     - 1
    * - ``kb_gated``
      - 80 vectors of 1 to 4 layers, one at a time with gaps of 20 to 200
        cycles, behind a clock gate that the testbench runs by the gate rule
@@ -513,6 +578,24 @@ Tests
        ``busy`` and an open gate while a vector is held, and that the gate
        closed between the vectors
      - 1 2
+     - 1
+
+In ``qr_gate`` the unit sees a clock edge only after a cycle in which its
+gate was open. Every rot item is compared with the model as in the other
+tests, so an item lost, repeated or changed across a close fails the run.
+While the gate is closed, both input readies, ``qr_disp_valid`` and ``busy``
+must be low. In every ``qr_`` test ``busy`` must be high while an RE, a
+complete group or a channel marker of a K-best job is in the unit, and in
+``qr_gate`` also while the first columns of a group are. At a pause between
+groups or jobs ``busy`` must fall within 40 cycles of the last item leaving,
+and over the three rounds the gate must close at least once within a job.
+A pause within a group must therefore keep the gate open.
+
+The small builds cap every job and vector at 2 layers and K at 8. The
+``aly_qr`` testbench then drives random samples on antenna lanes 4 to 7,
+which the unit must ignore, and the model and ``check_qr.py`` work with 4
+antennas. The ``aly_kb`` testbench draws its vectors from channels of 4
+antennas.
 
 Measurements
 ~~~~~~~~~~~~
@@ -532,7 +615,11 @@ specification states.
      - ``qr_throughput``
      - 6 cycles
      - 6.000 cycles, with one rot item every 3.000 cycles
-   * - ``aly_qr`` pass-through items of a linear job
+   * - ``aly_qr`` decomposition interval at G = 2, 2 layers, small build
+     - ``qr_throughput``
+     - 6 cycles
+     - 6.000 cycles, with one rot item every 3.000 cycles
+   * - ``aly_qr`` pass-through items of a linear job, both builds
      - ``qr_linear``
      - 1 cycle
      - 1.000 cycle
@@ -540,6 +627,10 @@ specification states.
      - ``kb_throughput``
      - 2, 4 and 8 cycles
      - 2.000, 4.000 and 8.000 cycles
+   * - ``aly_kb`` 2-layer vectors at K = 4, 8, small build
+     - ``kb_throughput``
+     - 2 and 4 cycles
+     - 2.000 and 4.000 cycles
    * - largest relative error of ``aly_rsqrt`` and ``aly_recip``
      - ``arith_table``, ``arith_random``
      - 2^−13
@@ -557,9 +648,10 @@ specification states.
      - 2^−9
      - 2^−9.72 (2,400 points)
 
-The unit testbenches run the large build's parameters only. ``aly_qr`` runs
-with ``gate_open`` held high, and its tests drive neither INVALID markers nor
-DFT-spread groups.
+``aly_qr`` runs with ``gate_open`` held high in every test except
+``qr_gate``, and no ``qr_`` test drives INVALID markers. The small runs of
+``aly_qr`` drive no DFT-spread jobs, because the small build has no
+DFT-spread path.
 
 aly_idft
 ~~~~~~~~

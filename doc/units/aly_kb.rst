@@ -93,7 +93,9 @@ With ``kb_coll_ready`` held high an engine accepts one vector every K/2
 cycles for K = 4, 8 and 16, at every modulation and layer count. Vectors of
 different K, layer count and modulation can follow each other without a
 gap. The unit test kb_throughput (``dv/tb/run_unit_tests.sh kb_throughput``)
-measured 2.000, 4.000 and 8.000 cycles per 4-layer list at K = 4, 8 and 16.
+measured 2.000, 4.000 and 8.000 cycles per 4-layer list at K = 4, 8 and 16,
+and 2.000 and 4.000 cycles per 2-layer list at K = 4 and 8 with the small
+build's parameters.
 
 Reset
 ~~~~~

@@ -443,8 +443,12 @@ Verification
 The unit testbench in ``dv/tb/qr`` compares every rot item bit for bit with
 the decomposition and rotation of the reference model (``dv/model/aly_qr.h``)
 and checks every decomposition that reached the port against NumPy with
-``check_qr.py``, using the bounds under `Accuracy`_. It runs the large
-build's parameters. You run it with ``dv/tb/run_unit_tests.sh qr_``.
+``check_qr.py``, using the bounds under `Accuracy`_. It runs with the large
+build's parameters and again with the small build's (``NUM_LAYERS`` 2,
+``NUM_ANTENNAS`` 4), where jobs have 1 or 2 layers and the four absent
+antenna lanes carry random samples. You run both with
+``dv/tb/run_unit_tests.sh qr_``. The small build runs every test below
+except ``qr_layers``, ``qr_dfts`` and ``qr_dfts_abort``.
 
 .. list-table::
    :header-rows: 1
@@ -485,9 +489,18 @@ build's parameters. You run it with ``dv/tb/run_unit_tests.sh qr_``.
    * - ``qr_reset``
      - 1, 2
      - reset in mid-traffic, then new jobs on the same contexts
+   * - ``qr_abort_cut``
+     - 1 to 4
+     - chan streams cut within a group while the REs run on past it
+   * - ``qr_gate``
+     - 1, 2
+     - jobs of every layer count behind a clock gate kept by the rules of
+       ``aly_pm.rst``, closed between jobs, between groups and on the first
+       columns of a group
 
-Every test except ``qr_throughput`` and the timed part of ``qr_dfts`` and
-``qr_linear`` holds back each input on 20% to 40% of cycles and the output
+Every test except ``qr_gate`` holds ``gate_open`` high. Every test except
+``qr_throughput`` and the timed part of ``qr_dfts`` and ``qr_linear`` holds
+back each input on 20% to 40% of cycles and the output
 on 20% to 50%. A DFT-spread job sets a random ``gran`` field, which the
 unit must ignore. The checker counts the REs of every released group and
 asserts that it is G for a CP-OFDM job and 12 · NUM_PRB for a DFT-spread
