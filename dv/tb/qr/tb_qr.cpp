@@ -736,8 +736,8 @@ class QrBench {
     top().ctx_num_prb[ctx] = spec.dfts ? spec.subcarriers / 12 : 0;
   }
 
-  // Pause at the end of a job, and in a whole CP-OFDM job after a group
-  // whose REs have all been sent, where the unit holds nothing.
+  // Pause at the end of a job, and in a whole CP-OFDM job after the REs of a
+  // group, possibly with the first columns of the next group sent.
   std::vector<Pause> plan_pauses(const std::vector<JobSpec>& jobs, const GatePlan& plan) {
     std::vector<Pause> pauses;
     size_t chan = 0;
@@ -1029,8 +1029,8 @@ class QrBench {
       }
 
       // registered open state of the gate for the next cycle
-      if (!plan) {
-      } else if (wake || busy || reopen) {
+      if (!plan) continue;
+      if (wake || busy || reopen) {
         gate_idle = 0;
         open = true;
       } else if (open && (not_fed || ++gate_idle >= plan->idle_limit)) {
