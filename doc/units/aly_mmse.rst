@@ -455,12 +455,19 @@ products and sums, and equalizer products of the RE path, and the terms and
 entries of the group inverse. The group result carries the layer count for
 this, and the outputs of absent layers are driven as zero.
 
-The Cholesky steps of absent layers must see the identity, because a step
-needs a defined pivot. The Gram stage writes the identity into the column
-of an absent layer only when the previous group left data in it, so a run
-of groups with the same layer count loads no absent column. The steps
-themselves still load the constant values of absent layers with every
-group.
+The Gram stage captures only the columns of the group's layers into the
+first step, and it passes the layer count along with the matrix. Each
+Cholesky step keeps the count of its group beside the step tokens and
+hands it to the next step with the state. No step reads an entry of an
+absent column, so the absent columns need no identity and keep their old
+values. In a step whose pivot is at or beyond the layer count the root is
+not started, and only the carried columns of the inverse factor of the
+present layers load. The phases of such a step run from their own tokens,
+so its latency does not change. In a step with a present pivot, the
+source values, scale products, row entries, Schur and inverse products,
+carried entries and output entries of absent columns keep their values.
+The source shift register passes only the values of present columns, and
+a lane whose op has an absent column skips its slot.
 
 Timing
 ------
@@ -484,9 +491,21 @@ written, the reservations, the pairing of RE and
 channel markers, the routing of every eq item to exactly one output, and
 that the mode, header and ginv FIFOs stay in step with the group results.
 The isolation rules above are asserted on every edge on which a stage loads
-an item whose group lacks the lane. Except for the Cholesky input, whose
-load enable is checked, these checks compare register values, so a load
-that writes an unchanged value passes them.
+an item whose group lacks the lane. The checks of the Gram stage's
+Cholesky input and of the Cholesky steps assert the load enables
+themselves. The other checks compare register values, so a load that
+writes an unchanged value passes them.
+
+The step checker takes the layer count of each group at the step's start
+and follows the group through the schedule. An enable of a row entry, of
+the inverse column, of a carried entry or of an output entry must be low
+for a column that no group in the matching phases has. The source, scale
+product and lane registers are shared by the columns, so the checker
+counts their loads over the slots of each group and compares the count
+with the number of loads of the group's present values and ops. A step
+with L layers, pivot k < L and t = L − 1 − k trailing columns makes
+t² + t + 2kt lane loads and 2(L − 1) scale products, and a step with
+k ≥ L makes none and does not start its root.
 
 .. list-table::
    :header-rows: 1
@@ -495,6 +514,8 @@ that writes an unchanged value passes them.
      - checker
    * - Gram column buffer and products per absent antenna, load enable of each absent column of the Cholesky input
      - ``aly_mmse_gram_checker``
+   * - load enables of the root, row entries, inverse column, carried and output entries per absent column, and load counts of the source, scale product and lane registers of every Cholesky step
+     - ``aly_mmse_step_checker``
    * - squares, diagonal terms, diagonal, bias, inverse factor, weight products and weights per absent layer, weights per absent antenna
      - ``aly_mmse_finish_checker``
    * - RE samples per absent antenna, weights, projection products, partial sums, projections and equalizer products per absent layer

@@ -42,6 +42,8 @@ bind aly_mmse aly_mmse_checker #(
     .out_ready         (out_ready),
     .final_issue       (final_issue),
     .inverse_start     (step_start[NUM_LAYERS]),
+    .inverse_layers    (step_layers[NUM_LAYERS]),
+    .columns_layers    (columns_head.layers),
     .re_dfts           (re_dfts),
     .result_pop        (result_pop),
     .mode_ready        (mode_ready),

@@ -20,26 +20,11 @@ module aly_mmse_gram_checker
     input logic [LAYERS_MAX-1:0] matrix_load
 );
 
-  logic captured_q;
-  layer_count_t previous_layers_q;
-
-  // layer count of the previous captured group
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      captured_q <= 1'b0;
-      previous_layers_q <= '0;
-    end else if (capture) begin
-      captured_q <= 1'b1;
-      previous_layers_q <= group_layers;
-    end
-  end
-
-  // A column absent from this group and the previous one keeps the identity.
+  // the Cholesky input loads only the columns of the group's layers
   for (genvar j = 0; j < LAYERS_MAX; j++) begin : g_matrix_column
     a_absent_matrix :
     assert property (@(posedge clk) disable iff (!rst_n)
-        capture && captured_q && j >= int'(group_layers) && j >= int'(previous_layers_q)
-        |-> !matrix_load[j])
+        matrix_load[j] |-> capture && j < int'(group_layers))
     else $error("aly_mmse: Cholesky input of absent layer %0d loaded", j);
   end
 

@@ -78,6 +78,7 @@ module aly_mmse
   logic [$clog2(COLUMNS_DEPTH+1)-1:0] columns_count;
 
   logic step_start[NUM_LAYERS+1];
+  layer_count_t step_layers[NUM_LAYERS+1];
   chol_state_t step_state[NUM_LAYERS+1];
 
   logic finish_push;
@@ -225,6 +226,7 @@ module aly_mmse
       .final_issue  (final_issue),
       .columns      (columns_in),
       .start        (step_start[0]),
+      .matrix_layers(step_layers[0]),
       .matrix       (step_state[0].s)
   );
 
@@ -256,12 +258,14 @@ module aly_mmse
         .NUM_LAYERS(NUM_LAYERS),
         .STEP      (step)
     ) u_step (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .start    (step_start[step]),
-        .state_in (step_state[step]),
-        .done     (step_start[step+1]),
-        .state_out(step_state[step+1])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .start     (step_start[step]),
+        .layers_in (step_layers[step]),
+        .state_in  (step_state[step]),
+        .done      (step_start[step+1]),
+        .layers_out(step_layers[step+1]),
+        .state_out (step_state[step+1])
     );
   end
 

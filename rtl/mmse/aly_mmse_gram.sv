@@ -17,6 +17,7 @@ module aly_mmse_gram
     output logic                                            final_issue,
     output columns_t                                        columns,
     output logic                                            start,
+    output layer_count_t                                    matrix_layers,
     output gram_cplx_t   [  LAYERS_MAX-1:0][LAYERS_MAX-1:0] matrix
 );
 
@@ -50,7 +51,7 @@ module aly_mmse_gram
   gram_cplx_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] gram_q;
   logic capture_q;
   logic start_q;
-  logic [LAYERS_MAX-1:0] identity_q;
+  layer_count_t matrix_layers_q;
   logic [LAYERS_MAX-1:0] matrix_load;
 
   // columns of the current group, antennas of the build only
@@ -173,22 +174,21 @@ module aly_mmse_gram
     end
   end
 
-  // Capture the finished matrix. The columns of absent layers hold the
-  // identity, so they load only after a group that had data in them.
+  // Capture the finished matrix and its layer count. The Cholesky steps
+  // never read a column of an absent layer, so those columns keep their
+  // old values.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      identity_q <= '0;
+      matrix_layers_q <= '0;
     end else if (capture_q) begin
-      for (int j = 0; j < NUM_LAYERS; j++) begin
-        identity_q[j] <= j >= int'(group_layers_q);
-      end
+      matrix_layers_q <= group_layers_q;
     end
   end
 
   always_comb begin
     matrix_load = '0;
     for (int j = 0; j < NUM_LAYERS; j++) begin
-      matrix_load[j] = capture_q && (j < int'(group_layers_q) || !identity_q[j]);
+      matrix_load[j] = capture_q && (j < int'(group_layers_q));
     end
   end
 
@@ -196,20 +196,14 @@ module aly_mmse_gram
     for (int i = 0; i < NUM_LAYERS; i++) begin
       for (int j = i; j < NUM_LAYERS; j++) begin
         if (matrix_load[j]) begin
-          if (j < int'(group_layers_q)) begin
-            matrix[i][j] <= gram_q[i][j];
-          end else begin
-            matrix[i][j] <= '0;
-            if (i == j) begin
-              matrix[i][j].re <= gram_t'(GRAM_ONE);
-            end
-          end
+          matrix[i][j] <= gram_q[i][j];
         end
       end
     end
   end
 
   assign start = start_q;
+  assign matrix_layers = matrix_layers_q;
 
   // columns for the weight stage, absent layers zero
   always_comb begin

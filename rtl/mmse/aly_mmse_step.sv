@@ -7,12 +7,14 @@ module aly_mmse_step
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
     parameter int unsigned STEP = 0
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        start,
-    input  chol_state_t state_in,
-    output logic        done,
-    output chol_state_t state_out
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         start,
+    input  layer_count_t layers_in,
+    input  chol_state_t  state_in,
+    output logic         done,
+    output layer_count_t layers_out,
+    output chol_state_t  state_out
 );
 
   localparam int unsigned ROW_PRODUCT_W = GRAM_W + RSQRT_MANT_W + 1;
@@ -38,7 +40,7 @@ module aly_mmse_step
   // captured one cycle earlier, the last products are formed in phase 5 and
   // the step ends in phase 6, so no register holds a group for more than the
   // group interval.
-  localparam int unsigned LEAD_STAGES = RSQRT_LATENCY - 1;
+  localparam int unsigned LEAD_STAGES = RSQRT_LATENCY;
   localparam int unsigned LAST_PHASE = GROUP_INTERVAL;
   localparam int unsigned FIRST_SLOT = 2;
   localparam int unsigned LAST_SLOT = GROUP_INTERVAL - 1;
@@ -123,20 +125,31 @@ module aly_mmse_step
   logic [OFFSET_W-1:0] exp_offset;
   logic [SHIFT_W-1:0] diag_shift_right;
 
+  logic pivot_start;
   logic [LEAD_STAGES-1:0] lead_q;
   logic [LAST_PHASE:1] phase_q;
   logic [LAST_PHASE:0] phase;
   logic done_q;
+  layer_count_t layers_lead_q;
+  layer_count_t layers_q;
+  layer_count_t layers_out_q;
+  layer_count_t phase_layers[LAST_PHASE+1];
 
   source_t source_q[SOURCE_DEPTH];
   source_t source_in[SOURCE_DEPTH];
+  logic [SOURCE_DEPTH-1:0] source_load;
   logic [SOURCE_DEPTH-1:0] source_shift;
+  logic [SCALE_MULTS-1:0] product_load;
+  logic [SLOT_DEPTH-1:0][SCALE_MULTS-1:0] value_write;
   row_product_t [SCALE_MULTS-1:0] scale_product_q;
   vinv_t [SCALE_MULTS-1:0] scale_rounded;
   logic [SCALE_MULTS-1:0] scale_inverse;
   logic scale_load;
   chol_cplx_t [LAYERS_MAX-1:0] row_q;
   vinv_cplx_t [LAYERS_MAX-1:0] vinv_col_q;
+  logic [LAYERS_MAX-1:0] row_load;
+  logic pivot_write;
+  logic inverse_load;
 
   vinv_t [LANE_DEPTH-1:0][1:0] lane_a;
   chol_t [LANE_DEPTH-1:0][1:0] lane_b;
@@ -144,9 +157,14 @@ module aly_mmse_step
   nacc_product_t [LANE_DEPTH-1:0][1:0] lane_product_q;
 
   chol_state_t carry_q;
+  logic [OP_DEPTH-1:0] op_issue;
+  logic [OP_DEPTH-1:0] op_write;
+  logic [LAYERS_MAX-1:0] carry_take;
+  logic [LAYERS_MAX-1:0] carry_load;
   gram_cplx_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] s_update;
   nacc_cplx_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] n_update;
   chol_state_t state_next;
+  logic [LAYERS_MAX-1:0] out_load;
 
   // Round as ((p >>> (s - 1)) + 1) >>> 1, which equals rnd_s(p). The fixed
   // part of the shift is free, so only the exponent offset needs a shifter.
@@ -347,6 +365,14 @@ module aly_mmse_step
     return indices;
   endfunction
 
+  // Row values belong to their column and inverse values to the pivot's.
+  function automatic logic value_present(int value, layer_count_t layers);
+    if (value / 2 < int'(TRAIL)) begin
+      return PIVOT + 1 + value / 2 < int'(layers);
+    end
+    return PIVOT < int'(layers);
+  endfunction
+
   // carry only what later steps read
   function automatic logic keeps_s(int i, int j);
     return i > PIVOT && j >= i;
@@ -382,10 +408,13 @@ module aly_mmse_step
     end
   end
 
+  // A step whose pivot is beyond the group's layers only passes the group on.
+  assign pivot_start = start && (PIVOT < int'(layers_in));
+
   aly_rsqrt u_rsqrt (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (start),
+      .in_valid (pivot_start),
       .in_value (diag_clamped),
       .out_valid(rsqrt_valid),
       .out_mant (rsqrt_mant),
@@ -396,7 +425,8 @@ module aly_mmse_step
   assign exp_offset = OFFSET_W'(int'(rsqrt_exp) - EXP_MIN);
   assign diag_shift_right = SHIFT_W'(int'(rsqrt_exp) - DIAG_SHIFT_BASE);
 
-  // step tokens
+  // Step tokens run beside the root, so the phases keep their timing when
+  // the root is not started.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lead_q  <= '0;
@@ -404,14 +434,44 @@ module aly_mmse_step
       done_q  <= 1'b0;
     end else begin
       lead_q  <= {lead_q[LEAD_STAGES-2:0], start};
-      phase_q <= {phase_q[LAST_PHASE-1:1], rsqrt_valid};
+      phase_q <= {phase_q[LAST_PHASE-1:1], phase[0]};
       done_q  <= phase_q[LAST_PHASE];
     end
   end
 
-  assign phase = {phase_q, rsqrt_valid};
-  assign scale_load = lead_q[LEAD_STAGES-1];
+  assign phase = {phase_q, lead_q[LEAD_STAGES-1]};
+  assign scale_load = lead_q[LEAD_STAGES-2];
   assign done = done_q;
+
+  // Keep the layer count of the group in the lead stages, of the group in
+  // phases 1 to 6, and of the group at the output. The last phase of one
+  // group meets phase 0 of the next.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layers_lead_q <= '0;
+      layers_q      <= '0;
+      layers_out_q  <= '0;
+    end else begin
+      if (start) begin
+        layers_lead_q <= layers_in;
+      end
+      if (phase[0]) begin
+        layers_q <= layers_lead_q;
+      end
+      if (phase[LAST_PHASE]) begin
+        layers_out_q <= layers_q;
+      end
+    end
+  end
+
+  assign layers_out = layers_out_q;
+
+  always_comb begin
+    phase_layers[0] = layers_lead_q;
+    for (int p = 1; p <= int'(LAST_PHASE); p++) begin
+      phase_layers[p] = layers_q;
+    end
+  end
 
   // gather the pivot row and the inverse column, two values per entry
   always_comb begin
@@ -429,13 +489,17 @@ module aly_mmse_step
     end
   end
 
-  // Shift a position only while a later value remains for it.
+  // Shift a position only while a later value remains for it. Values of
+  // absent layers are neither loaded nor shifted.
   always_comb begin
+    source_load  = '0;
     source_shift = '0;
     for (int k = 0; k < int'(SCALE_VALUES); k++) begin
+      source_load[k] = scale_load && value_present(k, layers_lead_q);
       for (int slot = 0; slot + 1 < int'(SCALE_SLOTS); slot++) begin
         if (k + int'(SCALE_MULTS) * (slot + 1) < int'(SCALE_VALUES)) begin
-          source_shift[k] |= phase[slot];
+          source_shift[k] |= phase[slot] &&
+              value_present(k + int'(SCALE_MULTS) * (slot + 1), phase_layers[slot]);
         end
       end
     end
@@ -443,7 +507,7 @@ module aly_mmse_step
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < int'(SCALE_VALUES); k++) begin
-      if (scale_load) begin
+      if (source_load[k]) begin
         source_q[k] <= source_in[k];
       end else if (source_shift[k] && k + int'(SCALE_MULTS) < int'(SCALE_VALUES)) begin
         source_q[k] <= source_q[k+int'(SCALE_MULTS)];
@@ -452,9 +516,21 @@ module aly_mmse_step
   end
 
   // scale by the root
-  always_ff @(posedge clk) begin
-    if (|phase[SCALE_SLOTS-1:0]) begin
+  always_comb begin
+    product_load = '0;
+    for (int slot = 0; slot < int'(SCALE_SLOTS); slot++) begin
       for (int m = 0; m < int'(SCALE_MULTS); m++) begin
+        if (slot * int'(SCALE_MULTS) + m < int'(SCALE_VALUES)) begin
+          product_load[m] |= phase[slot] &&
+              value_present(slot * int'(SCALE_MULTS) + m, phase_layers[slot]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < int'(SCALE_MULTS); m++) begin
+      if (product_load[m]) begin
         scale_product_q[m] <= row_product_t'(source_q[m]) * row_product_t'(mant_signed);
       end
     end
@@ -477,17 +553,37 @@ module aly_mmse_step
     end
   end
 
+  // write each scaled value of a present layer into its entry
+  always_comb begin
+    value_write = '0;
+    row_load = '0;
+    for (int slot = 0; slot < int'(SCALE_SLOTS); slot++) begin
+      for (int m = 0; m < int'(SCALE_MULTS); m++) begin
+        if (slot * int'(SCALE_MULTS) + m < int'(SCALE_VALUES)) begin
+          value_write[slot][m] = phase[slot+1] &&
+              value_present(slot * int'(SCALE_MULTS) + m, phase_layers[slot+1]);
+        end
+        if (value_write[slot][m] && VALUE_ROW[slot][m]) begin
+          row_load[VALUE_INDEX[slot][m]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pivot_write  = phase[1] && (PIVOT < int'(phase_layers[1]));
+  assign inverse_load = pivot_write || |(value_write & VALUE_INV);
+
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < int'(SCALE_SLOTS); slot++) begin
       for (int m = 0; m < int'(SCALE_MULTS); m++) begin
-        if (phase[slot+1] && VALUE_ROW[slot][m]) begin
+        if (value_write[slot][m] && VALUE_ROW[slot][m]) begin
           if (VALUE_IMAG[slot][m]) begin
             row_q[VALUE_INDEX[slot][m]].im <= chol_t'(scale_rounded[m]);
           end else begin
             row_q[VALUE_INDEX[slot][m]].re <= chol_t'(scale_rounded[m]);
           end
         end
-        if (phase[slot+1] && VALUE_INV[slot][m]) begin
+        if (value_write[slot][m] && VALUE_INV[slot][m]) begin
           if (VALUE_IMAG[slot][m]) begin
             vinv_col_q[VALUE_INDEX[slot][m]].im <= scale_rounded[m];
           end else begin
@@ -496,7 +592,7 @@ module aly_mmse_step
         end
       end
     end
-    if (phase[1]) begin
+    if (pivot_write) begin
       if (int'(rsqrt_exp) <= DIAG_SHIFT_BASE) begin
         vinv_col_q[STEP].re <= vinv_t'(rsqrt_mant) <<< (DIAG_SHIFT_BASE - int'(rsqrt_exp));
       end else begin
@@ -506,11 +602,23 @@ module aly_mmse_step
     end
   end
 
+  // Issue and write back only the ops whose column is present. An op of an
+  // absent column leaves its lane and its entry unchanged.
+  always_comb begin
+    op_issue = '0;
+    op_write = '0;
+    for (int index = 0; index < int'(OP_COUNT); index++) begin
+      for (int p = 0; p <= int'(LAST_PHASE); p++) begin
+        op_issue[index] |= phase[p] && OP_ISSUE[index][p] && (int'(OPS[index].col) < int'(phase_layers[p]));
+        op_write[index] |= phase[p] && OP_WRITE[index][p] && (int'(OPS[index].col) < int'(phase_layers[p]));
+      end
+    end
+  end
+
   // select the operands of each lane for its slot
   always_comb begin
     op_t op;
     int lane;
-    logic active;
     vinv_t a_mask;
     chol_t b_mask;
     lane_a = '0;
@@ -519,10 +627,9 @@ module aly_mmse_step
     for (int index = 0; index < int'(OP_COUNT); index++) begin
       op = OPS[index];
       lane = int'(PLACES[index].lane);
-      active = |(phase & OP_ISSUE[index]);
-      a_mask = {VINV_W{active}};
-      b_mask = {CHOL_W{active}};
-      lane_load[lane] |= active;
+      a_mask = {VINV_W{op_issue[index]}};
+      b_mask = {CHOL_W{op_issue[index]}};
+      lane_load[lane] |= op_issue[index];
       case (op.kind)
         OP_DIAG: begin
           lane_a[lane][0] |= a_mask & vinv_t'(row_q[op.row].re);
@@ -626,25 +733,39 @@ module aly_mmse_step
 
   // Load the carried state in phase 0 and write each result in place in the
   // phase after its products. Results of the last slot go straight to the
-  // output instead.
-  always_ff @(posedge clk) begin
-    if (phase[0]) begin
-      for (int i = 0; i < NUM_LAYERS; i++) begin
-        for (int j = 0; j < NUM_LAYERS; j++) begin
-          if (keeps_s(i, j)) begin
-            carry_q.s[i][j] <= state_in.s[i][j];
-          end
-          if (keeps_n(i, j)) begin
-            carry_q.n[i][j] <= state_in.n[i][j];
-          end
-          if (keeps_v(i, j)) begin
-            carry_q.v[i][j] <= state_in.v[i][j];
-          end
+  // output instead. Entries are held for columns the group lacks.
+  always_comb begin
+    carry_take = '0;
+    carry_load = '0;
+    for (int j = 0; j < NUM_LAYERS; j++) begin
+      carry_take[j] = phase[0] && (j < int'(phase_layers[0]));
+      for (int i = 0; i <= j; i++) begin
+        if (keeps_s(i, j) || keeps_n(i, j) || keeps_v(i, j)) begin
+          carry_load[j] |= carry_take[j];
         end
       end
     end
     for (int index = 0; index < int'(OP_COUNT); index++) begin
-      if (|(phase & OP_WRITE[index])) begin
+      carry_load[OPS[index].col] |= op_write[index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_LAYERS; i++) begin
+      for (int j = 0; j < NUM_LAYERS; j++) begin
+        if (carry_take[j] && keeps_s(i, j)) begin
+          carry_q.s[i][j] <= state_in.s[i][j];
+        end
+        if (carry_take[j] && keeps_n(i, j)) begin
+          carry_q.n[i][j] <= state_in.n[i][j];
+        end
+        if (carry_take[j] && keeps_v(i, j)) begin
+          carry_q.v[i][j] <= state_in.v[i][j];
+        end
+      end
+    end
+    for (int index = 0; index < int'(OP_COUNT); index++) begin
+      if (op_write[index]) begin
         case (OPS[index].kind)
           OP_DIAG, OP_OFF_RE: begin
             carry_q.s[OPS[index].row][OPS[index].col].re <= s_update[OPS[index].row][OPS[index].col].re;
@@ -700,9 +821,22 @@ module aly_mmse_step
     end
   end
 
+  // load the output columns of the group's layers
+  always_comb begin
+    for (int j = 0; j < LAYERS_MAX; j++) begin
+      out_load[j] = phase[LAST_PHASE] && (j < int'(phase_layers[LAST_PHASE])) && (j < NUM_LAYERS);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (phase[LAST_PHASE]) begin
-      state_out <= state_next;
+    for (int i = 0; i < NUM_LAYERS; i++) begin
+      for (int j = 0; j < NUM_LAYERS; j++) begin
+        if (out_load[j]) begin
+          state_out.s[i][j] <= state_next.s[i][j];
+          state_out.n[i][j] <= state_next.n[i][j];
+          state_out.v[i][j] <= state_next.v[i][j];
+        end
+      end
     end
   end
 
