@@ -160,12 +160,16 @@ The macros of the large build outside ``aly_kb_array`` are:
      - 9 ``fakeregfile_32x46`` each
    * - ``u_mmse.u_result_fifo.u_ram``
      - 1R1W (``aly_fifo_ram``)
-     - 11 × 2,204
+     - 13 × 2,207
      - 48 ``fakeregfile_32x46``
    * - ``u_mmse.u_columns_fifo.u_ram``
      - 1R1W (``aly_fifo_ram``)
-     - 8 × 1,155
+     - 10 × 1,155
      - 26 ``fakeregfile_32x46``
+   * - ``u_mmse.g_dfts.u_ginv_fifo.u_ram``
+     - 1R1W (``aly_fifo_ram``)
+     - 13 × 444
+     - 10 ``fakeregfile_32x46``
    * - ``u_wr.u_packer0.u_beat_ram``, ``u_wr.u_packer1.u_beat_ram``
      - 1R1W
      - 32 × 266
@@ -393,10 +397,16 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - state
    * - ``aly_mmse``
      - large
-     - 39,972
+     - 40,011
      - 84
      - 354
      - stopped after 58 minutes in the ABC mapping of ``aly_mmse_apply`` before the Cholesky steps were shared, not rerun since
+   * - ``aly_mmse``
+     - small
+     - 17,795
+     - 14
+     - 104
+     - census only, not synthesized
    * - ``aly_kb_array``
      - large
      - 261,778
@@ -404,9 +414,10 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - 464
      - started with this version, not finished
 
-The small build's ``aly_mmse``
-FIFOs hold the full-size packed types, so they need as many macros as the
-large build's, and their upper lanes store zeros.
+The small build's ``aly_mmse`` FIFOs store only the lanes of two layers
+and four antennas. Its result FIFO (9 × 619 bits) takes 14
+``fakeregfile_32x46``, and its column FIFO (6 × 291 bits) is below the
+4,096-bit limit and is built from flops.
 
 Multipliers
 ~~~~~~~~~~~

@@ -301,8 +301,29 @@ first cycle of an RE and the upper half in the second, which is why items
 are taken at most every other cycle.
 
 The column, result and ginv FIFOs are ``aly_fifo_ram`` instances, so their
-storage sits in ``aly_ram_1r1w`` and maps to register-file macros (10 ×
-1,155, 13 × 2,207 and 13 × 444 bits in the large build). The head entry is held in the RAM's
+storage sits in ``aly_ram_1r1w``. Their RAM words hold only the layer and
+antenna lanes of the build. The unit packs these lanes before the RAM and
+unpacks them after it, with zeros in the other lanes. A RAM of more than
+4,096 bits maps to register-file macros and a smaller one is built from
+flops, as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - large build, depth × width
+     - small build, depth × width
+   * - column
+     - 10 × 1,155, 26 macros
+     - 6 × 291, flops
+   * - result
+     - 13 × 2,207, 48 macros
+     - 9 × 619, 14 macros
+   * - ginv (``DFTS_EN``)
+     - 13 × 444, 10 macros
+     - not built
+
+The head entry is held in the RAM's
 output register and stays counted until it is popped. A pop that leaves
 another entry reads it in the same cycle, so a full FIFO still delivers one
 entry per cycle, but an entry written into an empty FIFO reaches the head
@@ -603,6 +624,5 @@ flop cells and counts the macros::
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/mmse_stat.txt
 
-The macros are 32 × 46 register files. The result FIFO takes 48 of them,
-the column FIFO 26 and the ginv FIFO 10, so most of each tile's 32 words are
-unused at these depths.
+The macros are 32 × 46 register files, and no FIFO uses more than 13 of a
+tile's 32 words.

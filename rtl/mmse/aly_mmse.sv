@@ -44,6 +44,32 @@ module aly_mmse
   // counts the REs of a group, up to twelve
   localparam int unsigned GROUP_COUNT_W = 4;
   localparam int unsigned PASS_GROUPS_W = $clog2(SYMBOLS_MAX * SUBCARRIERS_MAX / 2 + 1);
+  localparam int unsigned TRI_BUILD = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
+
+  // RAM words of the column and result FIFOs, lanes of the build only
+  typedef struct packed {
+    layer_count_t layers;
+    sample_cplx_t [NUM_LAYERS-1:0][NUM_ANTENNAS-1:0] h;
+  } columns_word_t;
+
+  typedef struct packed {
+    logic marker;
+    ctx_t ctx;
+    layer_count_t layers;
+    weight_cplx_t [NUM_ANTENNAS-1:0][NUM_LAYERS-1:0] b;
+    vinv_cplx_t [TRI_BUILD-1:0] v;
+    bias_t [NUM_LAYERS-1:0] bias;
+    gain_t [NUM_LAYERS-1:0] gain;
+  } result_word_t;
+
+  // positions in the triangle and above the diagonal of the build's layers
+  function automatic int unsigned word_tri_index(int unsigned row, int unsigned col);
+    return row * NUM_LAYERS - row * (row - 1) / 2 + col - row;
+  endfunction
+
+  function automatic int unsigned word_off_index(int unsigned row, int unsigned col);
+    return row * (2 * NUM_LAYERS - row - 1) / 2 + col - row - 1;
+  endfunction
 
   logic alive_q;
   logic port_open;
@@ -71,6 +97,8 @@ module aly_mmse
 
   columns_t columns_in;
   columns_t columns_head;
+  columns_word_t columns_word_in;
+  columns_word_t columns_word_head;
   logic columns_push;
   logic columns_pop;
   logic columns_ready;
@@ -87,6 +115,8 @@ module aly_mmse
   layer_count_t finish_layers;
   group_result_t result_in;
   group_result_t result_head;
+  result_word_t result_word_in;
+  result_word_t result_word_head;
   logic result_push;
   logic result_ready;
   logic result_valid;
@@ -238,17 +268,17 @@ module aly_mmse
   assign columns_push = final_issue;
 
   aly_fifo_ram #(
-      .WIDTH($bits(columns_t)),
+      .WIDTH($bits(columns_word_t)),
       .DEPTH(COLUMNS_DEPTH)
   ) u_columns_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (columns_push),
       .in_ready (columns_ready),
-      .in_data  (columns_in),
+      .in_data  (columns_word_in),
       .out_valid(columns_valid),
       .out_ready(columns_pop),
-      .out_data (columns_head),
+      .out_data (columns_word_head),
       .count    (columns_count)
   );
 
@@ -324,19 +354,57 @@ module aly_mmse
   assign result_push = finish_push || marker_valid_q[PIPE_LATENCY-1];
 
   aly_fifo_ram #(
-      .WIDTH($bits(group_result_t)),
+      .WIDTH($bits(result_word_t)),
       .DEPTH(RESULT_DEPTH)
   ) u_result_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (result_push),
       .in_ready (result_ready),
-      .in_data  (result_in),
+      .in_data  (result_word_in),
       .out_valid(result_valid),
       .out_ready(result_pop),
-      .out_data (result_head),
+      .out_data (result_word_head),
       .count    (result_count)
   );
+
+  // Pack the lanes of the build into the RAM words and clear the other
+  // lanes after them.
+  always_comb begin
+    columns_word_in.layers = columns_in.layers;
+    columns_head = '0;
+    columns_head.layers = columns_word_head.layers;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        columns_word_in.h[l][a] = columns_in.h[l][a];
+        columns_head.h[l][a] = columns_word_head.h[l][a];
+      end
+    end
+  end
+
+  always_comb begin
+    result_word_in.marker = result_in.marker;
+    result_word_in.ctx = result_in.ctx;
+    result_word_in.layers = result_in.layers;
+    result_head = '0;
+    result_head.marker = result_word_head.marker;
+    result_head.ctx = result_word_head.ctx;
+    result_head.layers = result_word_head.layers;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        result_word_in.b[a][l] = result_in.b[a][l];
+        result_head.b[a][l] = result_word_head.b[a][l];
+      end
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        result_word_in.v[word_tri_index(l, j)] = result_in.v[tri_index(l, j)];
+        result_head.v[tri_index(l, j)] = result_word_head.v[word_tri_index(l, j)];
+      end
+      result_word_in.bias[l] = result_in.bias[l];
+      result_word_in.gain[l] = result_in.gain[l];
+      result_head.bias[l] = result_word_head.bias[l];
+      result_head.gain[l] = result_word_head.gain[l];
+    end
+  end
 
   // RE side
   assign head_context.layers = result_head.layers;
@@ -491,11 +559,20 @@ module aly_mmse
       group_t group;
     } tag_t;
 
+    localparam int unsigned OFF_BUILD = NUM_LAYERS * (NUM_LAYERS - 1) / 2;
+    localparam int unsigned OFF_DEPTH = (OFF_BUILD > 0) ? OFF_BUILD : 1;
+
     typedef struct packed {
       tag_t tag;
       ginv_diag_t [LAYERS_MAX-1:0] diag;
       ginv_cplx_t [OFF_DIAG_MAX-1:0] off;
     } ginv_entry_t;
+
+    typedef struct packed {
+      tag_t tag;
+      ginv_diag_t [NUM_LAYERS-1:0] diag;
+      ginv_cplx_t [OFF_DEPTH-1:0] off;
+    } ginv_word_t;
 
     logic group_dfts_q;
     tag_t group_tag_q;
@@ -506,6 +583,8 @@ module aly_mmse
     logic ginv_start;
     ginv_entry_t ginv_result;
     ginv_entry_t ginv_head;
+    ginv_word_t ginv_word_in;
+    ginv_word_t ginv_word_head;
     logic [$clog2(RESULT_DEPTH+1)-1:0] ginv_count;
     ginv_item_t ginv_in;
     logic ginv_push;
@@ -587,19 +666,35 @@ module aly_mmse
     // The inverses wait beside the group results. Only DFT-spread groups
     // are written, and the RE side pops them with their group results.
     aly_fifo_ram #(
-        .WIDTH($bits(ginv_entry_t)),
+        .WIDTH($bits(ginv_word_t)),
         .DEPTH(RESULT_DEPTH)
     ) u_ginv_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (ginv_done),
         .in_ready (ginv_ready),
-        .in_data  (ginv_result),
+        .in_data  (ginv_word_in),
         .out_valid(ginv_valid),
         .out_ready(ginv_pop),
-        .out_data (ginv_head),
+        .out_data (ginv_word_head),
         .count    (ginv_count)
     );
+
+    // pack the inverse of the build's layers
+    always_comb begin
+      ginv_word_in = '0;
+      ginv_word_in.tag = ginv_result.tag;
+      ginv_head = '0;
+      ginv_head.tag = ginv_word_head.tag;
+      for (int i = 0; i < NUM_LAYERS; i++) begin
+        ginv_word_in.diag[i] = ginv_result.diag[i];
+        ginv_head.diag[i] = ginv_word_head.diag[i];
+        for (int j = i + 1; j < NUM_LAYERS; j++) begin
+          ginv_word_in.off[word_off_index(i, j)] = ginv_result.off[off_index(i, j)];
+          ginv_head.off[off_index(i, j)] = ginv_word_head.off[word_off_index(i, j)];
+        end
+      end
+    end
 
     assign ginv_pop = result_pop && re_dfts && !result_head.marker;
 
