@@ -596,14 +596,14 @@ Flop and RAM bits
      - flop bits
      - register-file macros
    * - large, ``DFTS_EN`` set
-     - 62,550
+     - 40,424
      - 84
    * - large, ``DFTS_EN`` clear
-     - 60,376
+     - 38,184
      - 74
    * - small
-     - 27,659
-     - 74
+     - 18,378
+     - 14
 
 The figures are measured with aly_mmse as top, from the repository root,
 with the parameters of each row passed as ``-G`` options to ``read_slang``.
@@ -616,13 +616,16 @@ flop cells and counts the macros::
      grep -E '^rtl/qr/aly_(rsqrt|recip)' rtl/large.f;
      grep '^rtl/mmse/' rtl/large.f | grep -v _pkg) > build/mmse.f
     L=$FLOW_HOME/platforms/asap7/lib/NLDM
-    yosys -q -p "read_liberty -lib $L/fakeregfile_32x46.lib $L/fakeregfile_64x64.lib
-      $L/fakeregfile_128x64.lib $L/fakeram7_256x32.lib;
-      read_slang -DALY_ASAP7 --no-implicit-memories -f build/mmse.f --top aly_mmse
-      -G NUM_LAYERS=4 -G NUM_ANTENNAS=8 -G DFTS_EN=1;
+    LIBS="$L/fakeregfile_32x46.lib $L/fakeregfile_64x64.lib $L/fakeregfile_128x64.lib $L/fakeram7_256x32.lib"
+    yosys -q -p "read_liberty -lib $LIBS;
+      read_slang -DALY_ASAP7 --no-implicit-memories -f build/mmse.f --top aly_mmse -G NUM_LAYERS=4 -G NUM_ANTENNAS=8 -G DFTS_EN=1;
       proc; opt_clean; wreduce; tee -o build/mmse_stat.txt stat -width"
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/mmse_stat.txt
+
+The census of ``scripts/synth.sh`` also runs ``opt -fast`` before it
+counts, so its figures in ``implementation.rst`` are lower. Yosys splits
+the ``-p`` script at line ends, so each command must stay on one line.
 
 The macros are 32 × 46 register files, and no FIFO uses more than 13 of a
 tile's 32 words.
