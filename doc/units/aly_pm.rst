@@ -282,8 +282,11 @@ on every edge on which their stage loads an item whose job lacks the lane.
      - rotator products and sums per sorted position
      - ``aly_qr_rotate_checker``
    * - aly_mmse
-     - Gram products and column buffer per antenna, Cholesky input per layer
+     - Gram products and column buffer per antenna, Cholesky input load enable per layer
      - ``aly_mmse_gram_checker``
+   * - aly_mmse
+     - load enables of the Cholesky steps per absent column, and load counts of their shared registers
+     - ``aly_mmse_step_checker``
    * - aly_mmse
      - finish, weight, projection and equalization operands per layer
      - ``aly_mmse_finish_checker``, ``aly_mmse_apply_checker``
@@ -344,9 +347,6 @@ Known limitations
 -----------------
 
 * Paced jobs count through INPUT_CREDIT at the K = 8 cost, whatever their K.
-* The Cholesky steps of aly_mmse load the identity values of absent layers
-  with every group. Every other operand register of an absent layer,
-  antenna or column pair is held, and the unit checkers assert it.
 
 Checker
 -------
