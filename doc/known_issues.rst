@@ -56,8 +56,8 @@ Weaknesses
      - detail
    * - mutant M04 waived
      - The mutant lowers the busy term of ``aly_rd_re`` only while the RE side walks a job with nothing in flight, and ``aly_rd`` stays busy then because the job's context is active. The waiver rests on two simulation assertions of the ``aly_rd`` checker (``a_start_inactive``, ``a_re_walk_active``), which hold in every top-level run. A proof at the scope of ``aly_rd`` did not finish in 50 minutes.
-   * - Cholesky steps of absent layers
-     - The ``aly_mmse`` Cholesky steps load the identity values of absent layers with every group. Every other operand register of an absent layer or antenna is held, and checked. The value checks cannot see a load that writes an unchanged value, so only the Cholesky input checks the load enable itself.
+   * - isolation checks by value
+     - The ``aly_mmse`` finish, apply and group inverse checkers compare the register values of absent layers and antennas, so a load that writes an unchanged value passes them. The Cholesky input and the Cholesky steps check the load enables themselves.
    * - aly_idft sub-bank accesses
      - A sub-bank can be read and written in the same cycle at different rows. The sub-banks are one-read one-write RAMs, so this is legal for the macros, and the checker asserts distinct rows and at most one access per port. A design that never reads and writes one sub-bank in a cycle would need eight sub-banks and a new write schedule.
    * - aly_white solver time
@@ -73,11 +73,11 @@ Weaknesses
    * - flop arrays over 4,096 bits
      - The selection state of each K-best level stays in flops (12,110 bits per level in the synthesis census), because the top-two selection reads every parent on every cycle.
    * - FIFOs of aly_mmse
-     - The result and column FIFOs hold the full-size packed types, so the small build uses as many register-file macros for them as the large build (74), with the upper lanes holding zeros. The ginv FIFO (13 × 444 bits) takes ten 32 × 46 register-file macros, most of their rows unused.
+     - The large build's column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows (84 macros). Packing the words by the build's lanes took the small build from 74 macros to 14, but it cannot help the large build, whose words already hold every lane.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage
-     - The unit testbenches of aly_qr, aly_kb, aly_idft and aly_white run the large build's parameters only (aly_mmse runs both builds), and aly_qr's runs hold ``gate_open`` high.
+     - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - isolation checks of aly_white
      - ``aly_white`` holds the group sums, factor registers and slot lanes of absent layers, but its checker has no assertion that shows it.
    * - aly_qr pass-through of jobs without QR
