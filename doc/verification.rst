@@ -21,7 +21,7 @@ sources are in ``dv/tb/top``.
    * - ``tb_jobs.h``, ``tb_jobs.cpp``
      - job generator, memory image writer, software driver, input pacing
    * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
-       ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``
+       ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``, ``tb_spec_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -58,7 +58,8 @@ For the large build the script runs
      dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
      dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
      dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
-     dv/tb/top/tb_dfts_tests.cpp dv/model/aly_model.cpp
+     dv/tb/top/tb_dfts_tests.cpp dv/tb/top/tb_spec_tests.cpp \
+     dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
 which sets the parameters 2, 4, 1, 8, 106 and 0 itself, so the script passes
@@ -133,6 +134,9 @@ tests choose per run.
      - SLVERR or DECERR on chosen beat addresses
    * - write response
      - SLVERR or DECERR on bursts that start in chosen ranges
+   * - AWREADY after WVALID
+     - AWREADY is raised only in cycles in which WVALID is high, as some
+       slaves do
 
 Read data is the memory's content when the beat is presented, so a read
 issued before its data is written returns stale bytes. On ``rst_n`` low
@@ -172,6 +176,12 @@ streams, refills the slot with 0xEE, writes COMP_RD and clears DONE and
 ERROR. It also checks that COMP_WR never counts a record whose B response
 the memory model has not given, and that every rise of ``irq_done`` follows
 a new record B response.
+
+A write-order watcher, used by the tests of ``tb_spec_tests.cpp`` that run
+valid jobs, fails a run if an LLR stream is strobed out of stream order, if
+a record is written anywhere but the next slot, or if a record's AW is
+issued before every byte of its job's streams has been strobed and every
+one of its LLR bursts has had its B response.
 
 Paced jobs have their headers and channel blocks written at once and their
 RE records written at air time. The driver adds the records that have
@@ -1498,6 +1508,12 @@ covers.
      - a read and a write of one register accepted together return the old
        value
      -
+   * - ``reg_write_rules``
+     - full-strobe writes of read-only registers answered OKAY and ignored;
+       partial strobes on read-only and unmapped offsets, IRQ_STATUS, CTRL,
+       COMP_RD and RING_TAIL answered SLVERR, clearing, starting and flagging
+       nothing
+     -
    * - ``job_invalid``
      - every field code of the build, single and combined faults (lowest
        code wins), INVALID records, ERROR_INFO, ring and completion wrap, no
@@ -1561,6 +1577,42 @@ covers.
      - single small jobs with idle gaps so clock gates close and reopen,
        PM_STATUS bits of absent units zero
      - R12
+   * - ``job_comp_rd``
+     - more than 128 INVALID jobs in batches, so both completion indices
+       wrap; COMP_RD writes of its own value accepted without COMP_ERROR,
+       backward and past COMP_WR refused with it; DONE, ERROR, ERROR_INFO and
+       both interrupt outputs after each batch
+     -
+   * - ``job_field_corners``
+     - valid descriptors at field edges (PRB_LIMIT, 14 symbols, all layers
+       with two codewords at the largest K, LLR_SCALE 0 and 0xFF, one channel
+       group, KBEST 3 or above KBEST_MAX on linear jobs, an unaligned
+       LLR_BASE1 with one codeword) with INVALID jobs between them, one right
+       behind the PRB_LIMIT job, behind one doorbell; STATUS BUSY against its
+       context bits; write order as below
+     -
+   * - ``job_error_mix``
+     - read and write errors in one job (WRITE_ERROR with both flags), an
+       INVALID job among them, error responses to completion records; ERROR
+       and ERROR_INFO from the last record that is not OK, kept through a
+       later clean batch whose record error must not set ERROR
+     -
+   * - ``job_aw_waits_w``
+     - random jobs against a memory that raises AWREADY only while WVALID is
+       high
+     -
+   * - ``job_credit_race``
+     - paced jobs with a zero INPUT_CREDIT write between most credit writes;
+       INPUT_CREDIT must read zero once every record is read, and keep its
+       value through unpaced jobs
+     - C1
+   * - ``job_abort_edge``
+     - ABORT written while the last job's record B response is released on a
+       swept cycle, ABORT written twice in one abort, ABORT written with
+       ENABLE kept and a job queued during the abort; the held record keeps
+       its INVALID status, no job starts during the abort, ABORT_DONE alone
+       raises ``irq_done``
+     - R8
    * - ``job_linear_fine``
      - linear and seeded jobs of 20 to 40 PRB at LLR_SCALE 4.0 to 15.9, so
        that few LLRs saturate and a one-LSB change in the MMSE weights shows
@@ -1901,6 +1953,340 @@ gate, close on the first idle cycle without waiting for PM_IDLE. The first
 PM_STATUS read after reset therefore ignores the pair's two gate bits, and
 ``pm_gates`` requires them closed in the second read, while the other gates
 must still be open.
+
+Specification coverage
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table maps every rule of ``interface.rst`` that was audited against the
+top-level tests to the tests that check it at the ports. "none" means that
+no top-level test checks the rule, although a unit testbench or a formal
+proof may. Checks made by the memory model or the driver in every job test
+are marked "every job test". A rule whose outcome the testbench cannot
+observe is listed with the reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - section
+     - test
+   * - BUILD fields equal the build parameters, DFTS_EN and K = 16 bits
+     - Builds, Register map
+     - ``reg_id``
+   * - the small build rejects a DFT-spread job as INVALID with code MODE
+     - Builds
+     - ``job_invalid`` (small build)
+   * - ``irq_done`` follows enabled DONE
+     - Ports, Completion and interrupts
+     - ``job_w1c_race``, ``job_comp_rd``, ``job_error_mix``
+   * - ``irq_done`` follows enabled ABORT_DONE
+     - Ports, Completion and interrupts
+     - ``job_abort_edge``
+   * - ``irq_error`` follows enabled RING_ERROR and COMP_ERROR
+     - Ports, Completion and interrupts
+     - ``reg_irq``, ``reg_ring_tail``, ``reg_write_rules``
+   * - ``irq_error`` follows enabled ERROR
+     - Ports, Completion and interrupts
+     - ``job_comp_rd``, ``job_error_mix``
+   * - ``test_en`` forces every clock gate open
+     - Ports
+     - none (``test_en`` is low in every test)
+   * - every output is driven from a flop or a constant
+     - Ports
+     - none (structural, not visible in simulation)
+   * - VALID, READY and interrupt outputs low during reset and until the
+       first edge after the synchronizer releases
+     - Reset
+     - every test (checked on every cycle), ``reg_reset_mid_access``
+   * - the first AXI4-Lite handshake completes no earlier than the third
+       edge after ``rst_n`` rises, and a request presented earlier is served
+     - Reset
+     - ``reg_reset_mid_access`` (accepted on the third to eighth edge),
+       ``job_reset_traffic``, ``job_reset_quiesce``, ``pm_gates``
+   * - reset returns registers, ring, contexts, completion indices, credit
+       and interrupts to their reset state
+     - Reset
+     - ``reg_reset_values``, ``reg_reset_mid_access``, ``job_reset_traffic``,
+       ``job_reset_quiesce``
+   * - no write of traffic in flight at reset reaches memory after it
+     - Reset
+     - ``job_reset_traffic``, ``dfts_reset_traffic``
+   * - reset value of every register
+     - Register map
+     - ``reg_reset_values``
+   * - partial-strobe writes of read-write registers and ring words answer
+       SLVERR and change nothing
+     - Register map
+     - ``reg_bad_access``
+   * - partial-strobe writes of read-only and unmapped offsets, IRQ_STATUS,
+       CTRL and COMP_RD answer SLVERR and change nothing
+     - Register map
+     - ``reg_write_rules``
+   * - unmapped offsets answer SLVERR and read zero
+     - Register map
+     - ``reg_bad_access``
+   * - full-strobe writes of read-only registers answer OKAY and change
+       nothing
+     - Register map
+     - ``reg_write_rules`` (``reg_id`` checks the value only)
+   * - unlisted bits read zero and ignore writes
+     - Register map
+     - ``reg_rw_fields`` (read-write registers), ``reg_reset_values``,
+       ``job_comp_rd`` (ERROR_INFO)
+   * - CTRL.ABORT reads zero
+     - Register map
+     - ``reg_rw_fields``, ``job_abort_edge``
+   * - STATUS.BUSY is set exactly while a context bit is set
+     - Register map
+     - ``job_field_corners``
+   * - STATUS RING_EMPTY and RING_FULL
+     - Register map, Job ring
+     - ``reg_ring_tail``, ``job_invalid``
+   * - COMP_BASE[4:0] read zero
+     - Register map
+     - ``reg_rw_fields``
+   * - INPUT_CREDIT adds the written value and saturates at 2^20 − 1
+     - Register map, Input pacing
+     - ``reg_rw_fields``
+   * - an ENGINE_MODE write of 3 is stored as 2
+     - Register map
+     - ``job_reconfig``
+   * - PM_STATUS gate bits of absent units read zero
+     - Register map
+     - ``job_light_load``, ``pm_gates``
+   * - ring word w of entry e at 0x800 + 32 e + 4 w
+     - Register map
+     - ``reg_ring_window``
+   * - the RING_TAIL acceptance rule and RING_ERROR
+     - Job ring
+     - ``reg_ring_tail`` (head at zero), ``job_invalid`` (head elsewhere, two
+       writes)
+   * - a job starts only while ENABLE is set
+     - Job ring
+     - ``reg_ring_tail``, ``job_field_corners``
+   * - no job starts while an abort is in progress, even with ENABLE set
+     - Job ring, Abort
+     - ``job_abort_edge``
+   * - a job starts only while fewer than 64 completion slots are taken
+     - Job ring, Completion records
+     - ``job_comp_lag``
+   * - at most one job starts every 8 cycles and at most 8 are in flight
+     - Job ring
+     - none
+   * - an entry belongs to software once RING_HEAD has passed it
+     - Job ring
+     - none
+   * - sequence numbers from zero, one per job taken
+     - Job ring
+     - ``job_invalid``, ``job_comp_rd``, every job test (record word 1)
+   * - sequence numbers wrap at 2^32
+     - Job ring
+     - none (needs 2^32 jobs)
+   * - descriptor fields, memory layouts, LLR order and the codeword split,
+       against the model
+     - Descriptor, Memory formats
+     - ``job_random``, ``job_layers``, ``job_two_codewords``, ``job_corners``,
+       ``dfts_sizes`` and the other job tests
+   * - header reserved bytes are ignored, CH_STRIDE 0 reuses one block
+     - Memory formats
+     - ``job_random`` and the other job tests
+   * - on a linear or one-layer job KBEST (also 3 or above KBEST_MAX) and SEED
+       are ignored
+     - Descriptor, Descriptor validation
+     - ``job_field_corners``
+   * - MOD1 and LLR_BASE1 (also unaligned) are ignored with TWO_CW clear
+     - Descriptor, Descriptor validation
+     - ``job_random`` (aligned), ``job_field_corners`` (unaligned)
+   * - PRB at PRB_LIMIT, SYMBOLS 14, LLR_SCALE 0 and 0xFF accepted and run
+     - Descriptor
+     - ``job_field_corners``
+   * - every field code, the lowest failing code reported
+     - Descriptor validation
+     - ``job_invalid``
+   * - DFTS_LOAD accepts LAYERS · M = 4,800 and DFTS_SIZE accepts M = 3,240
+     - Descriptor validation
+     - ``dfts_lte_two_codewords``, ``dfts_nr_256qam``
+   * - an INVALID job takes a context and a slot, writes no LLR and
+       completes in job order
+     - Descriptor validation
+     - ``job_invalid``, ``job_comp_lag``, ``job_field_corners`` (behind
+       valid jobs)
+   * - every LLR byte written once, no strobe outside the streams and records
+     - LLR streams
+     - every job test (memory model)
+   * - LLR bytes written in stream order
+     - LLR streams
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``
+   * - one record per job at COMP_BASE + 32 · (n mod 64), in job order
+     - Completion records
+     - every job test (driver), ``job_comp_rd`` (wrap)
+   * - record fields against the model
+     - Completion records
+     - every job test
+   * - WRITE_ERROR over READ_ERROR, with both flags
+     - Completion records
+     - ``job_error_mix``
+   * - ABORTED over every other status, without the read-error flag
+     - Completion records
+     - ``job_abort`` (ABORTED on valid jobs, flags other than ABORTED not
+       checked); none for aborted INVALID or errored jobs
+   * - a record is issued only after the B responses of its job's LLR writes
+     - Completion records, AXI4 memory port
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``
+   * - COMP_WR advances only after the record's B response
+     - Completion records
+     - every job test (driver)
+   * - DONE is set only after the record's B response
+     - Completion records
+     - ``job_w1c_race`` and the tests that watch ``irq_done`` (``job_random``,
+       ``job_invalid``, ``job_comp_lag``, ``job_field_corners`` and others)
+   * - COMP_RD writes past COMP_WR are refused with COMP_ERROR
+     - Completion records
+     - ``reg_comp_rd``, ``job_comp_lag``, ``job_comp_rd``
+   * - backward COMP_RD writes are refused, and a write of the current value
+       is accepted without COMP_ERROR
+     - Completion records
+     - ``job_comp_rd``
+   * - a paced job reads no RE beat before all its records have credit
+     - Input pacing
+     - ``job_paced``, ``job_paced_credit``, ``job_credit_race``
+   * - one credit taken per paced record, none by unpaced jobs
+     - Input pacing
+     - ``job_credit_race``
+   * - a paced symbol's header and channel block are read only once its
+       first record has credit
+     - Input pacing
+     - none
+   * - credit cleared when an abort completes
+     - Input pacing, Abort
+     - ``job_abort``, ``pm_load``
+   * - an INPUT_CREDIT write in the cycle an abort completes sets the credit
+     - Input pacing
+     - none
+   * - a zero or tiny noise variance is replaced by NOISE_FLOOR
+     - Noise floor
+     - ``job_corners``, ``job_random``
+   * - W1C per bit, and a set in the cycle of a clear wins
+     - Completion and interrupts, Requests that meet
+     - ``reg_irq``; ``job_w1c_race`` (DONE only)
+   * - enabling a bit already set raises its interrupt
+     - Completion and interrupts
+     - ``reg_irq``
+   * - DONE on every acknowledged record whatever its status
+     - Completion and interrupts
+     - ``job_w1c_race``, ``job_comp_rd``, ``job_error_mix``
+   * - ERROR and ERROR_INFO from the last record that is not OK
+     - Completion and interrupts, Register map
+     - ``job_invalid``, ``job_comp_rd`` (INVALID), ``job_error_mix`` (every
+       status but ABORTED)
+   * - ERROR_INFO keeps the field code of an INVALID job that ends ABORTED
+     - Register map
+     - none
+   * - RING_ERROR and COMP_ERROR set by refused writes
+     - Completion and interrupts
+     - ``reg_ring_tail``, ``reg_comp_rd``, ``reg_irq``, ``job_comp_rd``
+   * - a read error zeroes the beat, the job runs to its end, READ_ERROR
+     - Errors
+     - ``job_read_error``, ``job_error_mix``
+   * - a write error gives WRITE_ERROR without a retry
+     - Errors
+     - ``job_write_error``, ``job_error_mix``
+   * - an error response to a record write is not reported
+     - Errors
+     - ``job_error_mix``
+   * - queued jobs dropped without a sequence number, record or write
+     - Abort
+     - ``job_abort``, ``job_abort_dfts``, ``dfts_abort``
+   * - jobs in flight end ABORTED with a prefix given by the byte counts
+     - Abort
+     - ``job_abort``, ``job_abort_busy``, ``dfts_abort_busy``
+   * - ABORTING clears and ABORT_DONE is set once every context is free
+     - Abort
+     - ``job_abort``, ``reg_rw_fields``, ``job_abort_edge``
+   * - jobs queued during an abort start after it if ENABLE is set
+     - Abort
+     - ``job_abort_edge`` (ENABLE kept), ``job_abort`` (ENABLE written again)
+   * - an ABORT write during an abort is ignored
+     - Abort
+     - ``job_abort_edge``
+   * - a read and a write of one register in one cycle, read gives the old
+       value
+     - Requests that meet
+     - ``reg_same_cycle`` (NOISE_FLOOR)
+   * - a RING_TAIL write before the ABORT write is dropped, one after it kept
+     - Requests that meet
+     - ``job_abort``
+   * - a ring write to an entry between head and tail
+     - Requests that meet
+     - none (the outcome is undefined)
+   * - an INPUT_CREDIT write in the cycle credit is taken, both count
+     - Requests that meet
+     - ``job_credit_race`` (the meeting cycle is not observed, a lost update
+       shows in the final credit)
+   * - a COMP_RD write in the cycle a start is checked
+     - Requests that meet
+     - none
+   * - the last job completes in the cycle ABORT is written, no ABORTED
+       record
+     - Requests that meet
+     - ``job_abort_edge`` (release swept over nine cycles, the meeting cycle
+       is not observed)
+   * - burst ID, type, size, length, 4 KB rule, AxLOCK, AxPROT, AxQOS, AxCACHE
+       and alignment
+     - AXI4 memory port
+     - every job test (memory model)
+   * - at most 16 read and 16 write bursts outstanding
+     - AXI4 memory port
+     - every job test (memory model)
+   * - RREADY and BREADY high while a burst is outstanding
+     - AXI4 memory port
+     - every job test (memory model)
+   * - W beats presented without waiting for AWREADY
+     - AXI4 memory port
+     - ``job_aw_waits_w``
+   * - no WVALID before its AW, WLAST on the last beat
+     - AXI4 memory port
+     - every job test (memory model)
+   * - reads in symbol order, header before channel block, channel before RE
+     - AXI4 memory port
+     - none
+   * - LLR writes issued in job order
+     - AXI4 memory port
+     - none
+   * - gates open on work and close after PM_IDLE with GATE_EN set
+     - Power management
+     - ``pm_gates``, ``job_light_load``, ``job_paced_credit``
+   * - a PM_IDLE of 0 behaves as 1
+     - Power management
+     - ``pm_gates`` (gates close with 0, the exact count is not checked)
+   * - with GATE_EN clear every gate of a unit that may be fed stays open
+     - Power management
+     - ``pm_gates``, ``job_reconfig``, ``pm_quiesce``
+   * - engine count per ENGINE_MODE
+     - Engine count
+     - ``job_reconfig``, ``pm_quiesce``, ``pm_load``
+   * - the load sum and the LOAD_HIGH thresholds, also LOW above HIGH
+     - Engine count
+     - ``pm_load``
+   * - LOAD_HIGH on the 7th, 5th and 2nd edge after a start, an RE and a
+       credit change
+     - Engine count
+     - none (``pm_load`` checks 12 cycles after a change)
+   * - quiesce and reopen steps, QUIESCE and the 2-cycle bound
+     - Quiesce
+     - ``pm_quiesce``
+   * - a change requested during a quiesce or reopen waits for it
+     - Quiesce
+     - ``job_reconfig`` (final engine count only)
+   * - DFTS_ON while a context holds a valid DFT-spread job
+     - Quiesce
+     - ``dfts_abort_busy``, ``dfts_reset_quiesce``
+   * - DFTS_ON reads zero in a build without the DFT-spread path
+     - Quiesce
+     - ``pm_gates`` (small build, after reset only)
+   * - operand registers of absent layers, antennas and levels do not load
+     - Operand isolation
+     - none at the top level (``perf_target4`` reports the enable activity)
 
 Reference model
 ---------------

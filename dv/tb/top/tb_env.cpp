@@ -366,7 +366,8 @@ bool AxiMemory::chance(int percent) { return tb_.chance(percent); }
 void AxiMemory::drive(Valy_top* dut) {
   const bool live = !tb_.in_reset();
   arready_ = live && !chance(wait_percent);
-  awready_ = live && !chance(wait_percent);
+  awready_ = live && !chance(wait_percent) &&
+             (!aw_waits_for_w || dut->m_axi_wvalid);
   // take W beats only once their burst's address is accepted, as AXI allows
   wready_ = live && !aw_queue_.empty() && !chance(wait_percent) &&
             !chance(w_stall_percent);
@@ -483,6 +484,8 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
     ++writes_outstanding_;
     aw_queue_.push_back(
         WriteBurst{dut->m_axi_awaddr, (int)dut->m_axi_awlen + 1, 0});
+    for (auto& hook : write_address_hooks)
+      hook(dut->m_axi_awaddr, (int)dut->m_axi_awlen + 1, cycle);
   }
 
   // write data
@@ -510,6 +513,7 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
       set_byte(address, (uint8_t)(dut->m_axi_wdata[b / 4] >> (8 * (b % 4))));
     }
     ++write_beats;
+    for (auto& hook : write_beat_hooks) hook(beat, strobe, cycle);
     const bool last = burst.next == burst.beats - 1;
     tb_.check(dut->m_axi_wlast == last,
               format("WLAST %d on beat %d of a %d-beat burst at 0x%08x",

@@ -119,6 +119,7 @@ class AxiMemory {
   int b_latency_min = 1, b_latency_max = 12;
   int w_stall_percent = 0;
   uint64_t b_gate = 0;  // no write response before this cycle
+  bool aw_waits_for_w = false;  // AWREADY only while WVALID is high
   std::function<int(uint32_t beat_address)> read_resp;
   std::function<int(uint32_t burst_address)> write_resp;
   std::vector<std::function<void(uint32_t beat_address, uint64_t cycle)>>
@@ -126,6 +127,12 @@ class AxiMemory {
   std::vector<std::function<void(uint32_t burst_address, int beats, int resp,
                                  uint64_t cycle)>>
       write_resp_hooks;
+  std::vector<std::function<void(uint32_t burst_address, int beats,
+                                 uint64_t cycle)>>
+      write_address_hooks;
+  std::vector<std::function<void(uint32_t beat_address, uint32_t strobe,
+                                 uint64_t cycle)>>
+      write_beat_hooks;
 
   // statistics
   uint64_t read_beats = 0, write_beats = 0, bresp_count = 0;

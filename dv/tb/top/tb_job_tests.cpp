@@ -141,6 +141,8 @@ void apply_fault(Tb& tb, Job& job, int code) {
   }
 }
 
+}  // namespace
+
 std::vector<int> applicable_codes(const Build& b) {
   std::vector<int> codes;
   if (!b.dfts) codes.push_back(ALY_FIELD_MODE);
@@ -177,8 +179,6 @@ Job invalid_job(Tb& tb, Allocator& allocator, int code, bool second_fault) {
   job.spec.two_cw = job.desc[0] & ALY_D0_TWO_CW;
   return job;
 }
-
-}  // namespace
 
 // INVALID descriptors for every field code
 void test_job_invalid(Tb& tb) {

@@ -18,6 +18,9 @@ std::vector<Job> random_jobs(Tb& tb, Allocator& allocator, int count,
 void report(Tb& tb, Driver& driver);
 void abort_and_check(Tb& tb, Driver& driver, Allocator& allocator,
                      const RandomJobOptions& options);
+std::vector<int> applicable_codes(const Build& build);
+Job invalid_job(Tb& tb, Allocator& allocator, int code, bool second_fault);
+void watch_write_order(Tb& tb, Driver& driver);
 
 // PM_STATUS gate bits of aly_idft and aly_white
 const uint32_t PAIR_GATES = 0x300;
@@ -35,6 +38,7 @@ void test_reg_comp_rd(Tb& tb);
 void test_reg_irq(Tb& tb);
 void test_reg_reset_mid_access(Tb& tb);
 void test_reg_same_cycle(Tb& tb);
+void test_reg_write_rules(Tb& tb);
 
 void test_job_invalid(Tb& tb);
 void test_job_comp_lag(Tb& tb);
@@ -52,6 +56,12 @@ void test_job_abort_dfts(Tb& tb);
 void test_job_reset_traffic(Tb& tb);
 void test_job_paced(Tb& tb);
 void test_job_light_load(Tb& tb);
+void test_job_comp_rd(Tb& tb);
+void test_job_field_corners(Tb& tb);
+void test_job_error_mix(Tb& tb);
+void test_job_aw_waits_w(Tb& tb);
+void test_job_credit_race(Tb& tb);
+void test_job_abort_edge(Tb& tb);
 
 void test_pm_gates(Tb& tb);
 void test_job_paced_credit(Tb& tb);
