@@ -177,11 +177,19 @@ ERROR. It also checks that COMP_WR never counts a record whose B response
 the memory model has not given, and that every rise of ``irq_done`` follows
 a new record B response.
 
-A write-order watcher, used by the tests of ``tb_spec_tests.cpp`` that run
-valid jobs, fails a run if an LLR stream is strobed out of stream order, if
-a record is written anywhere but the next slot, or if a record's AW is
+Two watchers are used by the tests of ``tb_spec_tests.cpp`` that run valid
+jobs. The write-order watcher fails a run if an LLR stream is strobed out of
+stream order, if an LLR burst of a job is issued after one of a later job,
+if a record is written anywhere but the next slot, or if a record's AW is
 issued before every byte of its job's streams has been strobed and every
-one of its LLR bursts has had its B response.
+one of its LLR bursts has had its B response. The read-order watcher fails
+a run if a job reads its RE records, or its headers and channel blocks, out
+of symbol order, or reads a symbol's channel block before its header. A
+channel block reused through CH_STRIDE 0 must only follow the first header.
+The RE records and the header of one symbol may be read in either order,
+and a later symbol's header and channel block may be read while RE records
+of an earlier one are still being read, because channel reads take
+priority.
 
 Paced jobs have their headers and channel blocks written at once and their
 RE records written at air time. The driver adds the records that have
@@ -1604,7 +1612,8 @@ covers.
    * - ``job_credit_race``
      - paced jobs with a zero INPUT_CREDIT write between most credit writes;
        INPUT_CREDIT must read zero once every record is read, and keep its
-       value through unpaced jobs
+       value through unpaced jobs; no header or channel beat of a paced
+       symbol read before its first record has credit
      - C1
    * - ``job_abort_edge``
      - ABORT written while the last job's record B response is released on a
@@ -1613,6 +1622,11 @@ covers.
        its INVALID status, no job starts during the abort, ABORT_DONE alone
        raises ``irq_done``
      - R8
+   * - ``job_start_rate``
+     - 12 INVALID jobs with every record B response held: RING_HEAD, polled
+       from the ENABLE write, never moves faster than one job per 8 cycles,
+       at most 8 jobs start, and the STATUS context bits count them
+     -
    * - ``job_linear_fine``
      - linear and seeded jobs of 20 to 40 PRB at LLR_SCALE 4.0 to 15.9, so
        that few LLRs saturate and a one-LSB change in the MMSE weights shows
@@ -2072,7 +2086,7 @@ observe is listed with the reason.
      - ``job_comp_lag``
    * - at most one job starts every 8 cycles and at most 8 are in flight
      - Job ring
-     - none
+     - ``job_start_rate`` (polled, with one cycle of slack per read)
    * - an entry belongs to software once RING_HEAD has passed it
      - Job ring
      - none
@@ -2116,7 +2130,8 @@ observe is listed with the reason.
      - every job test (memory model)
    * - LLR bytes written in stream order
      - LLR streams
-     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
    * - one record per job at COMP_BASE + 32 · (n mod 64), in job order
      - Completion records
      - every job test (driver), ``job_comp_rd`` (wrap)
@@ -2132,7 +2147,8 @@ observe is listed with the reason.
        checked); none for aborted INVALID or errored jobs
    * - a record is issued only after the B responses of its job's LLR writes
      - Completion records, AXI4 memory port
-     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
    * - COMP_WR advances only after the record's B response
      - Completion records
      - every job test (driver)
@@ -2156,7 +2172,7 @@ observe is listed with the reason.
    * - a paced symbol's header and channel block are read only once its
        first record has credit
      - Input pacing
-     - none
+     - ``job_credit_race``
    * - credit cleared when an abort completes
      - Input pacing, Abort
      - ``job_abort``, ``pm_load``
@@ -2247,12 +2263,19 @@ observe is listed with the reason.
    * - no WVALID before its AW, WLAST on the last beat
      - AXI4 memory port
      - every job test (memory model)
-   * - reads in symbol order, header before channel block, channel before RE
+   * - within a job, RE reads and header and channel reads each in symbol
+       order, a symbol's header before its channel block
      - AXI4 memory port
-     - none
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
+   * - channel reads take priority over RE reads when both have staging
+       space
+     - AXI4 memory port
+     - none (staging space is not visible at the port)
    * - LLR writes issued in job order
      - AXI4 memory port
-     - none
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
    * - gates open on work and close after PM_IDLE with GATE_EN set
      - Power management
      - ``pm_gates``, ``job_light_load``, ``job_paced_credit``

@@ -360,6 +360,7 @@ int Driver::service(uint32_t max_records) {
       record[w] = tb_.mem.word(comp_base + 32 * slot + 4 * w);
     tb_.check(!pending.empty(),
               format("completion record in slot %u with no job pending", slot));
+    if (on_record) on_record(pending.front(), record);
     check_job(pending.front(), record);
     pending.pop_front();
     tb_.mem.fill(comp_base + 32 * slot, 32, 0xEE);

@@ -101,6 +101,7 @@ class Driver {
   void check_job(const Job& job, const uint32_t record[8]);
 
   std::function<bool(uint32_t beat)> beat_error;
+  std::function<void(const Job& job, const uint32_t record[8])> on_record;
   aly_model::RegisterState registers;
   std::deque<Job> pending;
   uint32_t tail = 0, comp_rd = 0, next_seq = 0;
@@ -126,6 +127,7 @@ class Pacer {
   // one step of the software loop: give credit, consume records or wait
   void pump(Driver& driver);
   bool finished() const { return next_ == arrivals_.size(); }
+  uint64_t credited() const { return credited_; }
   uint64_t arrival_cycle(size_t record) const { return arrivals_[record].cycle; }
 
   int staging_depth = 0;  // in beats, zero leaves the lag unchecked

@@ -46,6 +46,8 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"job_aw_waits_w", tb::test_job_aw_waits_w},
       {"job_credit_race", tb::test_job_credit_race},
       {"job_abort_edge", tb::test_job_abort_edge},
+      {"job_start_rate", tb::test_job_start_rate},
+      {"job_abort_errors", tb::test_job_abort_errors},
       {"pm_gates", tb::test_pm_gates},
       {"job_paced_credit", tb::test_job_paced_credit},
       {"job_reconfig", tb::test_job_reconfig},

@@ -42,10 +42,11 @@ void wait_comp_wr(Tb& tb, uint32_t count, uint64_t limit) {
 }
 
 // header, RE and channel beats of a job that answer with an error
-void pick_read_errors(Tb& tb, const Job& job, std::map<uint32_t, int>& errors) {
+void pick_read_errors(Tb& tb, const Job& job, std::map<uint32_t, int>& errors,
+                      int symbol_max = 99) {
   const int count = (int)tb.uniform(1, 3);
   for (int i = 0; i < count; ++i) {
-    const int symbol = (int)tb.uniform(0, job.spec.symbols - 1);
+    const int symbol = (int)tb.uniform(0, std::min(symbol_max, job.spec.symbols - 1));
     uint32_t beat;
     if (tb.chance(50)) {
       const uint32_t block =
@@ -63,15 +64,16 @@ void pick_read_errors(Tb& tb, const Job& job, std::map<uint32_t, int>& errors) {
 
 }  // namespace
 
-// Every LLR stream must be strobed in stream order, every record must land
-// in its slot in job order, and a record's AW must follow the B responses of
-// all its job's LLR bursts. Jobs are looked up in the driver's pending list,
+// Every LLR stream must be strobed in stream order, LLR bursts must be
+// issued in job order, every record must land in its slot in job order, and
+// a record's AW must follow the B responses of all its job's LLR bursts. Jobs are looked up in the driver's pending list,
 // so the run must start from reset with sequence number zero.
 void watch_write_order(Tb& tb, Driver& driver) {
   struct State {
     std::map<uint32_t, uint32_t> next_byte;  // by stream base
     std::map<uint32_t, int> outstanding;     // LLR bursts without B, by seq
     uint32_t records = 0;
+    uint32_t llr_seq = 0;  // newest job with an LLR burst
   };
   auto state = std::make_shared<State>();
 
@@ -101,7 +103,12 @@ void watch_write_order(Tb& tb, Driver& driver) {
         uint32_t base = 0, bytes = 0;
         if (!in_ring(address)) {
           const Job* job = stream_of(address, &base, &bytes);
-          if (job) ++state->outstanding[job->seq];
+          if (!job) return;
+          tb.check(job->seq >= state->llr_seq,
+                   format("LLR burst of job seq %u issued after one of job seq %u",
+                          job->seq, state->llr_seq));
+          state->llr_seq = job->seq;
+          ++state->outstanding[job->seq];
           return;
         }
         for (int i = 0; i < beats; ++i) {
@@ -154,6 +161,62 @@ void watch_write_order(Tb& tb, Driver& driver) {
         const Job* job = stream_of(address, &base, &bytes);
         if (job) --state->outstanding[job->seq];
       });
+}
+
+// Within a job, the RE records and the headers and channel blocks must each
+// be read in symbol order, and a symbol's header before its channel block.
+// A channel block reused through CH_STRIDE 0 must follow the first header.
+void watch_read_order(Tb& tb, Driver& driver) {
+  struct Progress {
+    int re_symbol = -1;
+    int side_symbol = -1;
+    std::set<int> headers;
+  };
+  auto progress = std::make_shared<std::map<uint32_t, Progress>>();  // by seq
+  tb.mem.read_beat_hooks.push_back([&tb, &driver, progress](uint32_t beat, uint64_t) {
+    for (const Job& job : driver.pending) {
+      if (job.invalid_field) continue;
+      const uint32_t* d = job.desc.data();
+      const uint32_t groups = subcarriers(job.spec) / gran_size(job.spec.gran);
+      const uint32_t channel_bytes =
+          groups * std::min(job.spec.layers, 4) * tb.build.record_bytes();
+      const bool reuse = d[ALY_DESC_CH_STRIDE] == 0;
+      for (int s = 0; s < job.spec.symbols; ++s) {
+        const uint32_t block = d[ALY_DESC_RE_BASE] + s * d[ALY_DESC_RE_STRIDE];
+        const uint32_t channel = d[ALY_DESC_CH_BASE] + s * d[ALY_DESC_CH_STRIDE];
+        const bool in_block = beat >= block && beat - block < job.re_bytes_per_symbol;
+        const bool in_channel = beat >= channel && beat - channel < channel_bytes;
+        if (!in_block && !in_channel) continue;
+        Progress& p = (*progress)[job.seq];
+        if (in_block && beat != block) {
+          tb.check(s >= p.re_symbol,
+                   format("job seq %u read an RE beat of symbol %d after one of symbol %d",
+                          job.seq, s, p.re_symbol));
+          p.re_symbol = s;
+        } else if (in_block) {
+          tb.check(s >= p.side_symbol,
+                   format("job seq %u read the header of symbol %d after a header or "
+                          "channel beat of symbol %d",
+                          job.seq, s, p.side_symbol));
+          p.side_symbol = s;
+          p.headers.insert(s);
+        } else if (reuse) {
+          tb.check(p.headers.count(0) != 0,
+                   format("job seq %u read its reused channel block beat 0x%08x before the "
+                          "header of symbol 0",
+                          job.seq, beat));
+        } else {
+          tb.check(s >= p.side_symbol && p.headers.count(s) != 0,
+                   format("job seq %u read a channel beat of symbol %d %s", job.seq, s,
+                          p.headers.count(s) ? "after a header or channel beat of a later "
+                                               "symbol"
+                                             : "before its header"));
+          p.side_symbol = s;
+        }
+        return;
+      }
+    }
+  });
 }
 
 // write responses and strobes by register kind
@@ -317,6 +380,7 @@ void test_job_field_corners(Tb& tb) {
   Driver driver(tb, random_comp_base(tb));
   watch_done_order(tb, driver);
   watch_write_order(tb, driver);
+  watch_read_order(tb, driver);
   driver.start(false);
   Allocator allocator(0x10000000u);
   const Build& b = tb.build;
@@ -430,6 +494,7 @@ void test_job_error_mix(Tb& tb) {
   Driver driver(tb, random_comp_base(tb));
   driver.clear_done = false;
   watch_write_order(tb, driver);
+  watch_read_order(tb, driver);
   driver.start();
   Allocator allocator(0x10000000u);
   RandomJobOptions options;
@@ -528,6 +593,7 @@ void test_job_aw_waits_w(Tb& tb) {
   tb.mem.write_address_hooks.push_back([&bursts](uint32_t, int, uint64_t) { ++bursts; });
   Driver driver(tb, random_comp_base(tb));
   watch_write_order(tb, driver);
+  watch_read_order(tb, driver);
   driver.start();
   Allocator allocator(0x10000000u);
   RandomJobOptions options;
@@ -547,6 +613,8 @@ void test_job_credit_race(Tb& tb) {
   randomize_memory_timing(tb, 5);
   tb.axil.idle_max = 0;
   Driver driver(tb, random_comp_base(tb));
+  watch_write_order(tb, driver);
+  watch_read_order(tb, driver);
   driver.start();
   Allocator allocator(0x10000000u);
   RandomJobOptions options;
@@ -569,6 +637,30 @@ void test_job_credit_race(Tb& tb) {
     std::vector<uint64_t> cycles;
     for (size_t i = 0; i < job.paced_records.size(); ++i) cycles.push_back(at += tb.uniform(1, 3));
     pacer.add_job(job, cycles);
+
+    // a symbol's header and channel beats wait for its first record's credit
+    const uint32_t* d = job.desc.data();
+    const uint32_t per_symbol = (uint32_t)subcarriers(job.spec);
+    const uint32_t channel_bytes = subcarriers(job.spec) / gran_size(job.spec.gran) *
+                                   job.spec.layers * tb.build.record_bytes();
+    for (int s = 0; s < job.spec.symbols; ++s) {
+      const uint64_t first = records + s * per_symbol;
+      const uint32_t header = d[ALY_DESC_RE_BASE] + s * d[ALY_DESC_RE_STRIDE];
+      const uint32_t channel = d[ALY_DESC_CH_BASE] + s * d[ALY_DESC_CH_STRIDE];
+      const bool own_channel = s == 0 || d[ALY_DESC_CH_STRIDE] != 0;
+      const uint32_t seq = (uint32_t)(&job - jobs.data());
+      tb.mem.read_beat_hooks.push_back([&tb, &pacer, first, header, channel, channel_bytes,
+                                        own_channel, seq, s](uint32_t beat, uint64_t) {
+        const bool is_header = beat == header;
+        const bool is_channel = own_channel && beat >= channel && beat - channel < channel_bytes;
+        if (!is_header && !is_channel) return;
+        tb.check(pacer.credited() > first,
+                 format("job seq %u read its symbol %d %s beat 0x%08x with %llu records "
+                        "credited, its first record is number %llu",
+                        seq, s, is_header ? "header" : "channel", beat,
+                        (unsigned long long)pacer.credited(), (unsigned long long)first + 1));
+      });
+    }
     records += job.paced_records.size();
   }
   pacer.install();
@@ -699,6 +791,168 @@ void test_job_abort_edge(Tb& tb) {
   }
   const uint32_t seq = tb.axil.rd(ALY_REG_JOB_SEQ);
   tb.check(seq == driver.next_seq, format("JOB_SEQ %u, %u jobs queued", seq, driver.next_seq));
+  report(tb, driver);
+}
+
+// With every record's B response held, jobs start at most once every 8
+// cycles and at most 8 are in flight
+void test_job_start_rate(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 0);
+  tb.axil.idle_max = 0;
+  Driver driver(tb, random_comp_base(tb));
+  driver.start(false);
+  Allocator allocator(0x10000000u);
+  const auto codes = applicable_codes(tb.build);
+  std::vector<Job> jobs;
+  for (int i = 0; i < 12; ++i)
+    jobs.push_back(invalid_job(tb, allocator, codes[tb.uniform(0, codes.size() - 1)], false));
+  driver.submit(jobs);
+  tb.mem.b_gate = ~0ull;
+
+  // poll RING_HEAD from the ENABLE write on
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  uint64_t last_cycle = tb.axil.write_accept_cycle();
+  uint32_t last_head = 0;
+  int samples = 0;
+  for (int i = 0; i < 60; ++i) {
+    const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD);
+    const uint64_t now = tb.axil.read_accept_cycle();
+    const uint64_t allowed = (now - last_cycle + 2) / 8 + 1;
+    tb.check(head - last_head <= allowed,
+             format("RING_HEAD moved from %u to %u in %llu cycles", last_head, head,
+                    (unsigned long long)(now - last_cycle)));
+    if (head != last_head) ++samples;
+    last_head = head;
+    last_cycle = now;
+  }
+
+  // held records keep 8 jobs in flight
+  tb.step(500);
+  const uint32_t seq = tb.axil.rd(ALY_REG_JOB_SEQ);
+  const uint32_t status = tb.axil.rd(ALY_REG_STATUS);
+  const uint32_t contexts = ALY_STATUS_CTX_BUSY(status);
+  tb.check(seq <= 8 && (uint32_t)__builtin_popcount(contexts) == seq,
+           format("%u jobs started with every record response held, STATUS 0x%08x", seq,
+                  status));
+  tb.note(format("%u jobs in flight with records held, RING_HEAD seen moving %d times", seq,
+                 samples));
+
+  // release the records and check them all
+  tb.mem.b_gate = 0;
+  driver.run_until_idle(50000);
+  tb.check(tb.axil.rd(ALY_REG_JOB_SEQ) == 12, "not every job started");
+  report(tb, driver);
+}
+
+// Abort just after a read error or an LLR write error: an ABORTED record
+// carries the write-error flag if one of its LLR bursts failed and never the
+// read-error flag
+void test_job_abort_errors(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  driver.start();
+  Allocator allocator(0x10000000u);
+  RandomJobOptions options;
+  options.prb_max = 12;
+  auto read_errors = std::make_shared<std::map<uint32_t, int>>();
+  auto write_ranges = std::make_shared<std::vector<std::pair<uint32_t, uint32_t>>>();
+  auto error_owner = std::make_shared<std::map<uint32_t, uint32_t>>();  // beat to seq
+  auto write_failed = std::make_shared<std::set<uint32_t>>();          // seqs
+  auto read_failed = std::make_shared<std::set<uint32_t>>();
+  auto range_owner = std::make_shared<std::vector<uint32_t>>();
+
+  tb.mem.read_resp = [read_errors](uint32_t beat) {
+    auto it = read_errors->find(beat);
+    return it == read_errors->end() ? 0 : it->second;
+  };
+  driver.beat_error = [read_errors](uint32_t beat) { return read_errors->count(beat) != 0; };
+  tb.mem.write_resp = [&tb, write_ranges](uint32_t address) {
+    for (auto& range : *write_ranges)
+      if (address >= range.first && address - range.first < range.second)
+        return tb.chance(50) ? 2 : 3;
+    return 0;
+  };
+  tb.mem.read_beat_hooks.push_back([read_errors, error_owner, read_failed](uint32_t beat,
+                                                                          uint64_t) {
+    if (read_errors->count(beat)) read_failed->insert((*error_owner)[beat]);
+  });
+  tb.mem.write_resp_hooks.push_back(
+      [write_ranges, range_owner, write_failed](uint32_t address, int, int resp, uint64_t) {
+        if (!resp) return;
+        for (size_t i = 0; i < write_ranges->size(); ++i) {
+          const auto& range = (*write_ranges)[i];
+          if (address >= range.first && address - range.first < range.second)
+            write_failed->insert((*range_owner)[i]);
+        }
+      });
+
+  // flags of ABORTED records
+  int aborted = 0, aborted_read = 0, aborted_write = 0;
+  driver.on_record = [&](const Job& job, const uint32_t record[8]) {
+    if (ALY_REC_STATUS(record[0]) != ALY_STATUS_ABORTED) return;
+    ++aborted;
+    const bool wrote = write_failed->count(job.seq) != 0;
+    aborted_read += read_failed->count(job.seq) != 0;
+    aborted_write += wrote;
+    tb.check(!(record[4] & ALY_REC_FLAG_READ_ERROR),
+             format("ABORTED record of job seq %u has the read-error flag (word 4 0x%08x)",
+                    job.seq, record[4]));
+    tb.check(((record[4] & ALY_REC_FLAG_WRITE_ERROR) != 0) == wrote,
+             format("ABORTED record of job seq %u: write-error flag %d, an LLR burst %s "
+                    "an error response",
+                    job.seq, (record[4] & ALY_REC_FLAG_WRITE_ERROR) != 0,
+                    wrote ? "had" : "never had"));
+  };
+
+  for (int round = 0; round < 4; ++round) {
+    // two or three multi-symbol jobs with errors of one kind early on
+    const bool reads = round % 2 == 0;
+    std::vector<Job> jobs;
+    const int count = (int)tb.uniform(2, 3);
+    for (int i = 0; i < count; ++i) {
+      JobSpec spec = random_spec(tb, options);
+      spec.symbols = (int)tb.uniform(3, 4);
+      spec.prb = (int)tb.uniform(6, 12);
+      jobs.push_back(make_job(tb, allocator, spec));
+    }
+    driver.submit(jobs);
+    for (auto& job : jobs) {
+      tb.note(format("job seq %u %s, %s errors", job.seq, describe(job.spec).c_str(),
+                     reads ? "read" : "write"));
+      if (reads) {
+        std::map<uint32_t, int> picked;
+        pick_read_errors(tb, job, picked, 0);
+        for (auto& beat : picked) {
+          (*read_errors)[beat.first] = beat.second;
+          (*error_owner)[beat.first] = job.seq;
+        }
+      } else {
+        job.expect_write_error = true;
+        for (auto& pending : driver.pending)
+          if (pending.seq == job.seq) pending.expect_write_error = true;
+        for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
+          write_ranges->emplace_back(job.desc[ALY_DESC_LLR_BASE0 + c],
+                                     llr_stream_bytes(job.spec, c));
+          range_owner->push_back(job.seq);
+        }
+      }
+    }
+
+    // abort once the first error has been answered
+    const size_t before = reads ? read_failed->size() : write_failed->size();
+    tb.check(tb.wait_for([&] { return (reads ? read_failed->size() : write_failed->size()) >
+                                      before; },
+                         400000),
+             "no error response was given");
+    tb.step((int)tb.uniform(0, 50));
+    abort_and_check(tb, driver, allocator, options);
+  }
+  tb.note(format("%d ABORTED records, %d after a read error, %d after a write error", aborted,
+                 aborted_read, aborted_write));
+  tb.check(aborted_read > 0 && aborted_write > 0,
+           "no ABORTED record followed a read error and another a write error");
   report(tb, driver);
 }
 

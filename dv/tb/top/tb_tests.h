@@ -21,6 +21,7 @@ void abort_and_check(Tb& tb, Driver& driver, Allocator& allocator,
 std::vector<int> applicable_codes(const Build& build);
 Job invalid_job(Tb& tb, Allocator& allocator, int code, bool second_fault);
 void watch_write_order(Tb& tb, Driver& driver);
+void watch_read_order(Tb& tb, Driver& driver);
 
 // PM_STATUS gate bits of aly_idft and aly_white
 const uint32_t PAIR_GATES = 0x300;
@@ -62,6 +63,8 @@ void test_job_error_mix(Tb& tb);
 void test_job_aw_waits_w(Tb& tb);
 void test_job_credit_race(Tb& tb);
 void test_job_abort_edge(Tb& tb);
+void test_job_start_rate(Tb& tb);
+void test_job_abort_errors(Tb& tb);
 
 void test_pm_gates(Tb& tb);
 void test_job_paced_credit(Tb& tb);
