@@ -1610,10 +1610,11 @@ covers.
        high
      -
    * - ``job_credit_race``
-     - paced jobs with a zero INPUT_CREDIT write between most credit writes;
-       INPUT_CREDIT must read zero once every record is read, and keep its
-       value through unpaced jobs; no header or channel beat of a paced
-       symbol read before its first record has credit
+     - paced jobs whose symbols arrive after gaps of 300 to 600 cycles, with a
+       zero INPUT_CREDIT write between most credit writes; INPUT_CREDIT must
+       read zero once every record is read, and keep its value through
+       unpaced jobs; no header or channel beat of a paced symbol returned
+       before its first record has credit
      - C1
    * - ``job_abort_edge``
      - ABORT written while the last job's record B response is released on a

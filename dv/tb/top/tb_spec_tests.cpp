@@ -628,19 +628,22 @@ void test_job_credit_race(Tb& tb) {
     tb.note("job " + describe(spec));
   }
 
-  // records arrive every one to three cycles
+  // records arrive every one to three cycles, each symbol after a gap
   Pacer pacer(tb);
   uint64_t at = tb.cycle + 300;
   size_t records = 0;
   for (auto& job : jobs) {
     if (!job.spec.paced) continue;
     std::vector<uint64_t> cycles;
-    for (size_t i = 0; i < job.paced_records.size(); ++i) cycles.push_back(at += tb.uniform(1, 3));
+    const size_t per_symbol = (size_t)subcarriers(job.spec);
+    for (size_t i = 0; i < job.paced_records.size(); ++i) {
+      if (i % per_symbol == 0) at += tb.uniform(300, 600);
+      cycles.push_back(at += tb.uniform(1, 3));
+    }
     pacer.add_job(job, cycles);
 
     // a symbol's header and channel beats wait for its first record's credit
     const uint32_t* d = job.desc.data();
-    const uint32_t per_symbol = (uint32_t)subcarriers(job.spec);
     const uint32_t channel_bytes = subcarriers(job.spec) / gran_size(job.spec.gran) *
                                    job.spec.layers * tb.build.record_bytes();
     for (int s = 0; s < job.spec.symbols; ++s) {
