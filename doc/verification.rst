@@ -1585,6 +1585,11 @@ covers.
      - single small jobs with idle gaps so clock gates close and reopen,
        PM_STATUS bits of absent units zero
      - R12
+   * - ``reg_same_cycle_effects``
+     - a read and a write of IRQ_STATUS (W1C), INPUT_CREDIT (adds),
+       RING_TAIL (doorbell) and PM_IDLE accepted in one cycle; the read
+       returns the value before the write
+     -
    * - ``job_comp_rd``
      - more than 128 INVALID jobs in batches, so both completion indices
        wrap; COMP_RD writes of its own value accepted without COMP_ERROR,
@@ -1627,6 +1632,17 @@ covers.
      - 12 INVALID jobs with every record B response held: RING_HEAD, polled
        from the ENABLE write, never moves faster than one job per 8 cycles,
        at most 8 jobs start, and the STATUS context bits count them
+     -
+   * - ``job_abort_errors``
+     - aborts taken just after the first read error or LLR write error of
+       multi-symbol jobs; ABORTED records never carry the read-error flag and
+       carry the write-error flag exactly when one of the job's LLR bursts
+       was answered with an error
+     - R8
+   * - ``job_ring_reuse``
+     - every ring entry overwritten with random words as soon as RING_HEAD
+       has passed it, while its job runs; the job must follow the descriptor
+       it was copied with
      -
    * - ``job_linear_fine``
      - linear and seeded jobs of 20 to 40 PRB at LLR_SCALE 4.0 to 15.9, so
@@ -2090,7 +2106,7 @@ observe is listed with the reason.
      - ``job_start_rate`` (polled, with one cycle of slack per read)
    * - an entry belongs to software once RING_HEAD has passed it
      - Job ring
-     - none
+     - ``job_ring_reuse``
    * - sequence numbers from zero, one per job taken
      - Job ring
      - ``job_invalid``, ``job_comp_rd``, every job test (record word 1)
@@ -2142,10 +2158,13 @@ observe is listed with the reason.
    * - WRITE_ERROR over READ_ERROR, with both flags
      - Completion records
      - ``job_error_mix``
-   * - ABORTED over every other status, without the read-error flag
+   * - ABORTED over READ_ERROR and WRITE_ERROR, with the write-error flag
+       and without the read-error flag
      - Completion records
-     - ``job_abort`` (ABORTED on valid jobs, flags other than ABORTED not
-       checked); none for aborted INVALID or errored jobs
+     - ``job_abort_errors``, ``job_abort``
+   * - ABORTED over INVALID
+     - Completion records
+     - none
    * - a record is issued only after the B responses of its job's LLR writes
      - Completion records, AXI4 memory port
      - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
@@ -2229,7 +2248,8 @@ observe is listed with the reason.
    * - a read and a write of one register in one cycle, read gives the old
        value
      - Requests that meet
-     - ``reg_same_cycle`` (NOISE_FLOOR)
+     - ``reg_same_cycle`` (NOISE_FLOOR), ``reg_same_cycle_effects``
+       (IRQ_STATUS, INPUT_CREDIT, RING_TAIL, PM_IDLE)
    * - a RING_TAIL write before the ABORT write is dropped, one after it kept
      - Requests that meet
      - ``job_abort``

@@ -959,4 +959,99 @@ void test_job_abort_errors(Tb& tb) {
   report(tb, driver);
 }
 
+// Ring entries overwritten as soon as RING_HEAD has passed them, while
+// their jobs run
+void test_job_ring_reuse(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  watch_done_order(tb, driver);
+  driver.start();
+  Allocator allocator(0x10000000u);
+  RandomJobOptions options;
+  options.prb_max = 6;
+  tb.axil.idle_max = 0;
+  int overwritten = 0;
+  for (int round = 0; round < 10; ++round) {
+    auto jobs = random_jobs(tb, allocator, (int)tb.uniform(1, 3), options);
+    const uint32_t first = driver.tail;
+    driver.submit(jobs);
+
+    // overwrite each entry once the head is past it
+    for (size_t i = 0; i < jobs.size(); ++i) {
+      const uint32_t entry = (first + (uint32_t)i) & 127;
+      tb.check(tb.wait_for(
+                   [&] {
+                     return ((tb.axil.rd(ALY_REG_RING_HEAD) - entry) & 127) >= 1 &&
+                            ((tb.axil.rd(ALY_REG_RING_HEAD) - entry) & 127) <= 64;
+                   },
+                   5000),
+               format("RING_HEAD did not pass entry %u", entry));
+      for (int w = 0; w < 8; ++w)
+        tb.axil.wr(ALY_RING_WORD(entry & 63, w), (uint32_t)tb.rng());
+      ++overwritten;
+    }
+    driver.run_until_idle(1000000);
+  }
+  tb.note(format("%d ring entries overwritten behind the head", overwritten));
+  report(tb, driver);
+}
+
+// a read accepted with a write of the same register returns the value
+// before the write, also where the write has a side effect
+void test_reg_same_cycle_effects(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  tb.axil.idle_max = 0;
+  tb.axil.wr(ALY_REG_IRQ_ENABLE, 0);
+  int same = 0;
+  for (int i = 0; i < 120; ++i) {
+    uint32_t offset = 0, data = 0, before = 0;
+    switch (i % 4) {
+      case 0:
+        // W1C of both error bits
+        tb.axil.wr(ALY_REG_RING_TAIL, 100);
+        tb.axil.wr(ALY_REG_COMP_RD, 9);
+        offset = ALY_REG_IRQ_STATUS;
+        data = ALY_IRQ_RING_ERROR | ALY_IRQ_COMP_ERROR;
+        break;
+      case 1:
+        // INPUT_CREDIT adds
+        offset = ALY_REG_INPUT_CREDIT;
+        data = (uint32_t)tb.uniform(1, 1000);
+        break;
+      case 2:
+        // RING_TAIL doorbell with ENABLE clear
+        offset = ALY_REG_RING_TAIL;
+        data = (tb.axil.rd(ALY_REG_RING_TAIL) + 1) & 127;
+        if (data == 65) data = tb.axil.rd(ALY_REG_RING_TAIL);
+        break;
+      default:
+        // a plain read-write register
+        offset = ALY_REG_PM_IDLE;
+        data = (uint32_t)tb.uniform(0, 0xFFFF);
+        break;
+    }
+    before = tb.axil.rd(offset);
+    tb.axil.start_write(offset, data);
+    tb.axil.start_read(offset);
+    while (tb.axil.write_busy() || tb.axil.read_busy()) tb.step();
+    const uint32_t seen = tb.axil.read_data();
+    const bool together = tb.axil.read_accept_cycle() == tb.axil.write_accept_cycle();
+    const uint32_t after = tb.axil.rd(offset);
+    if (together) {
+      ++same;
+      tb.check(seen == before,
+               format("read of 0x%03x accepted with its write returned 0x%08x, expected the "
+                      "old 0x%08x (0x%08x after)",
+                      offset, seen, before, after));
+    } else {
+      tb.check(seen == before || seen == after,
+               format("read of 0x%03x returned 0x%08x, neither 0x%08x nor 0x%08x", offset,
+                      seen, before, after));
+    }
+  }
+  tb.note(format("%d of 120 reads accepted in the cycle of their write", same));
+  tb.check(same > 0, "no read met its write in one cycle");
+}
+
 }  // namespace tb
