@@ -1639,6 +1639,11 @@ covers.
        carry the write-error flag exactly when one of the job's LLR bursts
        was answered with an error
      - R8
+   * - ``job_abort_invalid``
+     - an abort taken while an INVALID job is in flight behind a long K-best
+       job; the INVALID job's record (INVALID, or ABORTED with only the
+       aborted flag) and ERROR_INFO, which must hold its field code either way
+     - R8
    * - ``job_ring_reuse``
      - every ring entry overwritten with random words as soon as RING_HEAD
        has passed it, while its job runs; the job must follow the descriptor
@@ -2164,7 +2169,8 @@ observe is listed with the reason.
      - ``job_abort_errors``, ``job_abort``
    * - ABORTED over INVALID
      - Completion records
-     - none
+     - none (an INVALID job in flight at an abort has no input data left to
+       pass on, and ``job_abort_invalid`` sees it complete as INVALID)
    * - a record is issued only after the B responses of its job's LLR writes
      - Completion records, AXI4 memory port
      - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
@@ -2217,7 +2223,8 @@ observe is listed with the reason.
        status but ABORTED)
    * - ERROR_INFO keeps the field code of an INVALID job that ends ABORTED
      - Register map
-     - none
+     - none (``job_abort_invalid`` checks the INVALID outcome, the ABORTED one
+       was not reached)
    * - RING_ERROR and COMP_ERROR set by refused writes
      - Completion and interrupts
      - ``reg_ring_tail``, ``reg_comp_rd``, ``reg_irq``, ``job_comp_rd``
@@ -2331,6 +2338,18 @@ observe is listed with the reason.
    * - operand registers of absent layers, antennas and levels do not load
      - Operand isolation
      - none at the top level (``perf_target4`` reports the enable activity)
+
+Every new check of ``tb_spec_tests.cpp`` was shown to fail by a mutant of
+the testbench, built from a copy of ``dv`` and run once on the large build
+with seed 1. Each mutant inverts or shifts one expectation, for example a
+read-only write expected to answer SLVERR, a COMP_RD write of its own value
+expected to be refused, a record error expected to set ERROR, a record
+expected before its LLR B responses, RE reads expected in falling symbol
+order, or a paced header expected only once its whole symbol has credit.
+Every mutant made its test fail at the mutated check. For
+``job_aw_waits_w`` the mutant is a memory that never raises AWREADY, and the
+test fails at its cycle limit, which shows that a write port waiting for
+AWREADY before WVALID is reported and does not hang the regression.
 
 Reference model
 ---------------

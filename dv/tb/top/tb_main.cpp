@@ -49,6 +49,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"job_start_rate", tb::test_job_start_rate},
       {"job_abort_errors", tb::test_job_abort_errors},
       {"job_ring_reuse", tb::test_job_ring_reuse},
+      {"job_abort_invalid", tb::test_job_abort_invalid},
       {"reg_same_cycle_effects", tb::test_reg_same_cycle_effects},
       {"pm_gates", tb::test_pm_gates},
       {"job_paced_credit", tb::test_job_paced_credit},

@@ -1054,4 +1054,85 @@ void test_reg_same_cycle_effects(Tb& tb) {
   tb.check(same > 0, "no read met its write in one cycle");
 }
 
+// An INVALID job in flight behind a long job when the abort is taken. It
+// has no input data, so it may complete normally as INVALID; if its record
+// ends ABORTED instead, ERROR_INFO must still hold its field code.
+void test_job_abort_invalid(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  driver.start();
+  Allocator allocator(0x10000000u);
+  const auto codes = applicable_codes(tb.build);
+  RandomJobOptions options;
+  int ended_aborted = 0;
+  for (int round = 0; round < 4; ++round) {
+    // a long K-best job, then an INVALID one
+    JobSpec spec = random_spec(tb, options);
+    spec.layers = std::max(2, tb.build.layers);
+    spec.linear = false;
+    spec.prb = std::min(24, tb.build.prb_limit);
+    spec.symbols = 3;
+    std::vector<Job> jobs{make_job(tb, allocator, spec),
+                          invalid_job(tb, allocator, codes[tb.uniform(0, codes.size() - 1)],
+                                      false)};
+    const uint32_t first = driver.next_seq;
+    driver.submit(jobs);
+    const Job invalid = driver.pending.back();
+
+    // abort once both have started and the long job writes LLRs
+    const uint64_t beats = tb.mem.write_beats;
+    tb.check(tb.wait_for([&] { return tb.mem.write_beats > beats + 4; }, 400000),
+             "the long job wrote no LLRs");
+    tb.check(tb.axil.rd(ALY_REG_JOB_SEQ) == first + 2, "the INVALID job did not start");
+    driver.abort_mode = true;
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
+    tb.check(tb.wait_for([&] { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; },
+                         400000),
+             "ABORT_DONE not set");
+
+    // the long job's record through the driver, the INVALID one by hand
+    driver.service(1);
+    tb.check(tb.axil.rd(ALY_REG_COMP_WR) == ((first + 2) & 127), "no record for the INVALID job");
+    const uint32_t at = driver.comp_base + 32 * ((first + 1) & 63);
+    uint32_t record[8];
+    for (int w = 0; w < 8; ++w) record[w] = tb.mem.word(at + 4 * w);
+    const uint32_t status = ALY_REC_STATUS(record[0]);
+    const uint32_t info = tb.axil.rd(ALY_REG_ERROR_INFO);
+    tb.note(format("round %d: INVALID job (field %d) ended with status %u, FIELD %u, word 4 "
+                   "0x%08x, ERROR_INFO 0x%08x",
+                   round, invalid.invalid_field, status, ALY_REC_FIELD(record[0]), record[4],
+                   info));
+    tb.check(ALY_REC_TAG(record[0]) == invalid.spec.tag && record[1] == invalid.seq &&
+                 ALY_REC_SLOT(record[4]) == invalid.slot &&
+                 record[2] == 0 && record[3] == 0 && record[5] == 0 && record[6] == 0 &&
+                 record[7] == 0,
+             format("record of the INVALID job: words 0x%08x 0x%08x 0x%08x 0x%08x 0x%08x",
+                    record[0], record[1], record[2], record[3], record[4]));
+    if (status == ALY_STATUS_ABORTED) {
+      ++ended_aborted;
+      tb.check((record[4] & 0x700u) == ALY_REC_FLAG_ABORTED,
+               format("ABORTED record of the INVALID job has word 4 0x%08x", record[4]));
+    } else {
+      tb.check(status == ALY_STATUS_INVALID && ALY_REC_FIELD(record[0]) == invalid.invalid_field &&
+                   (record[4] & 0x700u) == 0,
+               format("record of the INVALID job: word 0 0x%08x word 4 0x%08x", record[0],
+                      record[4]));
+    }
+    tb.check(ALY_ERROR_INFO_STATUS(info) == status &&
+                 ALY_ERROR_INFO_FIELD(info) == invalid.invalid_field &&
+                 ALY_ERROR_INFO_SLOT(info) == invalid.slot,
+             format("ERROR_INFO 0x%08x after the INVALID job (status %u, field %d, slot %u)", info,
+                    status, invalid.invalid_field, invalid.slot));
+    driver.pending.pop_front();
+    driver.comp_rd = (driver.comp_rd + 1) & 127;
+    tb.axil.wr(ALY_REG_COMP_RD, driver.comp_rd);
+    driver.abort_mode = false;
+    tb.axil.wr(ALY_REG_IRQ_STATUS, 0x1F);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  }
+  tb.note(format("%d of 4 INVALID jobs ended ABORTED", ended_aborted));
+  report(tb, driver);
+}
+
 }  // namespace tb

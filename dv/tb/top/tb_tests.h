@@ -66,6 +66,7 @@ void test_job_abort_edge(Tb& tb);
 void test_job_start_rate(Tb& tb);
 void test_job_abort_errors(Tb& tb);
 void test_job_ring_reuse(Tb& tb);
+void test_job_abort_invalid(Tb& tb);
 void test_reg_same_cycle_effects(Tb& tb);
 
 void test_pm_gates(Tb& tb);
