@@ -209,7 +209,7 @@ OKAY and changes nothing. Bits not listed read as zero and ignore writes.
      - ERROR_INFO
      - RO
      - 0
-     - last record with a status other than OK: [2:0] status, [15:8] field code (kept for a job that failed validation, whatever its final status), [21:16] ring slot
+     - last record with a status other than OK: [2:0] status, [15:8] field code of an INVALID job, else zero, [21:16] ring slot
    * - 0x050
      - NOISE_FLOOR
      - RW
@@ -617,7 +617,9 @@ Writing CTRL.ABORT while no abort is in progress starts one. ABORTING is
 set, no job starts, and the jobs still queued in the ring are dropped by
 setting RING_HEAD to RING_TAIL. Dropped jobs get no sequence number and no
 record. The block stops fetching. A job whose input data had all been
-passed on by the reader when the abort was taken completes normally. Every other job in flight completes
+passed on by the reader when the abort was taken completes normally. An
+INVALID job reads no input, so it always completes as INVALID, with its
+field code. Every other job in flight completes
 with ABORTED once its outstanding reads and writes have finished, and its LLR
 streams hold a prefix of what a normal run writes; the record's byte counts
 give the prefix length. When every context is free, the input credit is
@@ -664,9 +666,13 @@ for AWREADY, so a slave that waits for WVALID before raising AWREADY is
 served. BREADY is high whenever a write is outstanding. Every address is a
 multiple of 32.
 
-Within a job, reads follow symbol order. A symbol's header is read before
-its channel block, and channel reads take priority over RE reads when both
-have staging space. Reads of the next job can start while earlier jobs are
+Within a job, each read stream follows symbol order: headers, channel
+blocks and RE records are each read symbol by symbol. A symbol's header is
+read before its channel block. The streams are not ordered against each
+other, so the next symbol's header and channel block can be read before the
+current symbol's RE records, and RE records may be read before their
+symbol's header. Channel reads take priority over RE reads when both have
+staging space. Reads of the next job can start while earlier jobs are
 still being detected. LLR writes are issued in job order and completion
 records are issued in job order, all on the one write ID, so they complete
 in the order issued. A record is issued after the B responses of its job's

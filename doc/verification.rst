@@ -1641,8 +1641,8 @@ covers.
      - R8
    * - ``job_abort_invalid``
      - an abort taken while an INVALID job is in flight behind a long K-best
-       job; the INVALID job's record (INVALID, or ABORTED with only the
-       aborted flag) and ERROR_INFO, which must hold its field code either way
+       job; the INVALID job's record must be INVALID with its field code and
+       no flag, and ERROR_INFO must hold that field code
      - R8
    * - ``job_ring_reuse``
      - every ring entry overwritten with random words as soon as RING_HEAD
@@ -2167,10 +2167,10 @@ observe is listed with the reason.
        and without the read-error flag
      - Completion records
      - ``job_abort_errors``, ``job_abort``
-   * - ABORTED over INVALID
-     - Completion records
-     - none (an INVALID job in flight at an abort has no input data left to
-       pass on, and ``job_abort_invalid`` sees it complete as INVALID)
+   * - an INVALID job in flight at an abort completes as INVALID with its
+       field code
+     - Abort
+     - ``job_abort_invalid``
    * - a record is issued only after the B responses of its job's LLR writes
      - Completion records, AXI4 memory port
      - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
@@ -2221,10 +2221,9 @@ observe is listed with the reason.
      - Completion and interrupts, Register map
      - ``job_invalid``, ``job_comp_rd`` (INVALID), ``job_error_mix`` (every
        status but ABORTED)
-   * - ERROR_INFO keeps the field code of an INVALID job that ends ABORTED
-     - Register map
-     - none (``job_abort_invalid`` checks the INVALID outcome, the ABORTED one
-       was not reached)
+   * - ERROR_INFO holds the field code of an INVALID job, also after an abort
+     - Register map, Abort
+     - ``job_abort_invalid``
    * - RING_ERROR and COMP_ERROR set by refused writes
      - Completion and interrupts
      - ``reg_ring_tail``, ``reg_comp_rd``, ``reg_irq``, ``job_comp_rd``

@@ -1065,7 +1065,6 @@ void test_job_abort_invalid(Tb& tb) {
   Allocator allocator(0x10000000u);
   const auto codes = applicable_codes(tb.build);
   RandomJobOptions options;
-  int ended_aborted = 0;
   for (int round = 0; round < 4; ++round) {
     // a long K-best job, then an INVALID one
     JobSpec spec = random_spec(tb, options);
@@ -1109,16 +1108,11 @@ void test_job_abort_invalid(Tb& tb) {
                  record[7] == 0,
              format("record of the INVALID job: words 0x%08x 0x%08x 0x%08x 0x%08x 0x%08x",
                     record[0], record[1], record[2], record[3], record[4]));
-    if (status == ALY_STATUS_ABORTED) {
-      ++ended_aborted;
-      tb.check((record[4] & 0x700u) == ALY_REC_FLAG_ABORTED,
-               format("ABORTED record of the INVALID job has word 4 0x%08x", record[4]));
-    } else {
-      tb.check(status == ALY_STATUS_INVALID && ALY_REC_FIELD(record[0]) == invalid.invalid_field &&
-                   (record[4] & 0x700u) == 0,
-               format("record of the INVALID job: word 0 0x%08x word 4 0x%08x", record[0],
-                      record[4]));
-    }
+    // an INVALID job reads no input, so an abort leaves its status alone
+    tb.check(status == ALY_STATUS_INVALID && ALY_REC_FIELD(record[0]) == invalid.invalid_field &&
+                 (record[4] & 0x700u) == 0,
+             format("record of the INVALID job: word 0 0x%08x word 4 0x%08x", record[0],
+                    record[4]));
     tb.check(ALY_ERROR_INFO_STATUS(info) == status &&
                  ALY_ERROR_INFO_FIELD(info) == invalid.invalid_field &&
                  ALY_ERROR_INFO_SLOT(info) == invalid.slot,
@@ -1131,7 +1125,6 @@ void test_job_abort_invalid(Tb& tb) {
     tb.axil.wr(ALY_REG_IRQ_STATUS, 0x1F);
     tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
   }
-  tb.note(format("%d of 4 INVALID jobs ended ABORTED", ended_aborted));
   report(tb, driver);
 }
 
