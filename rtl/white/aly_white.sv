@@ -70,6 +70,14 @@ module aly_white
   logic fill_q;
   logic [SLOT_COUNT_W-1:0] slot_count_q;
 
+  // load enables of the per-layer registers
+  logic [LAYERS_MAX-1:0] acc_diag_load;
+  logic [OFF_DIAG_MAX-1:0] acc_off_load;
+  logic [SLOTS-1:0] slot_load;
+  logic [LAYERS_MAX-1:0] slot_lane_load;
+  logic [LAYERS_MAX-1:0] slot_diag_load;
+  logic [OFF_DIAG_MAX-1:0] slot_off_load;
+
   layer_count_t group_layers;
   logic group_data;
   logic group_marker;
@@ -173,10 +181,24 @@ module aly_white
     end
   end
 
+  // lanes of the group sums
+  always_comb begin
+    acc_diag_load = '0;
+    acc_off_load  = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      acc_diag_load[l] = group_accept && l < int'(group_layers);
+    end
+    for (int row = 0; row < NUM_LAYERS; row++) begin
+      for (int col = row + 1; col < NUM_LAYERS; col++) begin
+        acc_off_load[off_index(row, col)] = group_accept && col < int'(group_layers);
+      end
+    end
+  end
+
   // add the group into the symbol sums
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (group_accept && l < int'(group_layers)) begin
+      if (acc_diag_load[l]) begin
         if (mmse_white_item.hdr.symbol_first) begin
           acc_diag_q[l] <= sum_diag_t'(mmse_white_item.diag[l]);
         end else begin
@@ -186,9 +208,9 @@ module aly_white
     end
     for (int row = 0; row < NUM_LAYERS; row++) begin
       for (int col = row + 1; col < NUM_LAYERS; col++) begin
-        if (group_accept && col < int'(group_layers)) begin
-          int unsigned e;
-          e = off_index(row, col);
+        int unsigned e;
+        e = off_index(row, col);
+        if (acc_off_load[e]) begin
           if (mmse_white_item.hdr.symbol_first) begin
             acc_off_q[e].re <= sum_off_t'(mmse_white_item.off[e].re);
             acc_off_q[e].im <= sum_off_t'(mmse_white_item.off[e].im);
@@ -253,9 +275,11 @@ module aly_white
         fill_q <= tail_q;
         tail_q <= !tail_q;
       end
-      if (solve_done) begin
-        slot_ready_q[fill_q]   <= 1'b1;
-        slot_started_q[fill_q] <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_load[s]) begin
+          slot_ready_q[s]   <= 1'b1;
+          slot_started_q[s] <= 1'b0;
+        end
       end
       if (sample_accept && sample_data) begin
         slot_started_q[head_q] <= 1'b1;
@@ -275,30 +299,51 @@ module aly_white
     end
   end
 
-  // load the solved symbol, factor only for whitening and lanes below L
-  always_ff @(posedge clk) begin
-    if (solve_done) begin
-      slot_q[fill_q].ctx <= solve_slot.ctx;
-      slot_q[fill_q].symbol <= solve_slot.symbol;
-      slot_q[fill_q].whiten <= solve_slot.whiten;
-      slot_q[fill_q].lin_payload <= solve_slot.lin_payload;
-      slot_q[fill_q].layers <= solve_slot.layers;
-      slot_q[fill_q].root_mant <= solve_slot.root_mant;
-      slot_q[fill_q].root_exp <= solve_slot.root_exp;
+  // Keep slot_load the only reader of fill_q, because the equivalence proof
+  // of mutant M32 compares slot_load alone.
+  always_comb begin
+    slot_lane_load = '0;
+    slot_diag_load = '0;
+    slot_off_load  = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_load[slot] = solve_done && fill_q == 1'(slot);
     end
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (solve_done && l < int'(solve_slot.layers)) begin
-        slot_q[fill_q].bias[l] <= solve_slot.bias[l];
-        slot_q[fill_q].gain[l] <= solve_slot.gain[l];
-      end
-      if (solve_done && solve_slot.whiten && l < int'(solve_slot.layers)) begin
-        slot_q[fill_q].v_diag[l] <= solve_slot.v_diag[l];
-      end
+      slot_lane_load[l] = solve_done && l < int'(solve_slot.layers);
+      slot_diag_load[l] = slot_lane_load[l] && solve_slot.whiten;
     end
     for (int row = 0; row < NUM_LAYERS; row++) begin
       for (int col = row + 1; col < NUM_LAYERS; col++) begin
-        if (solve_done && solve_slot.whiten && col < int'(solve_slot.layers)) begin
-          slot_q[fill_q].v_off[off_index(row, col)] <= solve_slot.v_off[off_index(row, col)];
+        slot_off_load[off_index(row, col)] = solve_done && solve_slot.whiten &&
+            col < int'(solve_slot.layers);
+      end
+    end
+  end
+
+  // load the solved symbol, factor only for whitening and lanes below L
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_load[slot]) begin
+        slot_q[slot].ctx <= solve_slot.ctx;
+        slot_q[slot].symbol <= solve_slot.symbol;
+        slot_q[slot].whiten <= solve_slot.whiten;
+        slot_q[slot].lin_payload <= solve_slot.lin_payload;
+        slot_q[slot].layers <= solve_slot.layers;
+        slot_q[slot].root_mant <= solve_slot.root_mant;
+        slot_q[slot].root_exp <= solve_slot.root_exp;
+      end
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (slot_load[slot] && slot_lane_load[l]) begin
+          slot_q[slot].bias[l] <= solve_slot.bias[l];
+          slot_q[slot].gain[l] <= solve_slot.gain[l];
+        end
+        if (slot_load[slot] && slot_diag_load[l]) begin
+          slot_q[slot].v_diag[l] <= solve_slot.v_diag[l];
+        end
+      end
+      for (int e = 0; e < OFF_DIAG_MAX; e++) begin
+        if (slot_load[slot] && slot_off_load[e]) begin
+          slot_q[slot].v_off[e] <= solve_slot.v_off[e];
         end
       end
     end

@@ -71,6 +71,19 @@ module aly_white_apply
   eq_cplx_t [LAYERS_MAX-1:0] eq_s5_q;
   eq_cplx_t [LAYERS_MAX-1:0] eq_s6_q;
   logic [LAYERS_MAX-1:0] in_present;
+
+  // load enables of the per-layer registers
+  logic [LAYERS_MAX-1:0] z_load;
+  logic [LAYERS_MAX-1:0] product_load;
+  logic [LAYERS_MAX-1:0] scaled_load;
+  logic [LAYERS_MAX-1:0] high_load;
+  logic [LAYERS_MAX-1:0] low_load;
+  logic [LAYERS_MAX-1:0] sum_load;
+  logic [LAYERS_MAX-1:0] white_load;
+  logic [LAYERS_MAX-1:0] eq_s3_load;
+  logic [LAYERS_MAX-1:0] eq_s4_load;
+  logic [LAYERS_MAX-1:0] eq_s5_load;
+  logic [LAYERS_MAX-1:0] eq_s6_load;
   logic low_half;
   logic half_slot;
   half_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] half_re;
@@ -180,6 +193,23 @@ module aly_white_apply
     end
   end
 
+  // lanes of the item in each stage
+  always_comb begin
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      z_load[l] = in_valid && in_present[l];
+      product_load[l] = tag_q[0].valid && tag_q[0].present[l];
+      scaled_load[l] = tag_q[1].valid && tag_q[1].present[l];
+      high_load[l] = tag_q[2].valid && tag_q[2].whiten && tag_q[2].present[l];
+      low_load[l] = tag_q[3].valid && tag_q[3].whiten && tag_q[3].present[l];
+      sum_load[l] = tag_q[4].valid && tag_q[4].whiten && tag_q[4].present[l];
+      white_load[l] = tag_q[5].valid && tag_q[5].whiten && tag_q[5].present[l];
+      eq_s3_load[l] = tag_q[2].valid && tag_q[2].lin_payload && tag_q[2].present[l];
+      eq_s4_load[l] = tag_q[3].valid && tag_q[3].lin_payload && tag_q[3].present[l];
+      eq_s5_load[l] = tag_q[4].valid && tag_q[4].lin_payload && tag_q[4].present[l];
+      eq_s6_load[l] = tag_q[5].valid && tag_q[5].lin_payload && tag_q[5].present[l];
+    end
+  end
+
   always_comb begin
     inflight = '0;
     for (int stage = 0; stage < STAGES; stage++) begin
@@ -190,7 +220,7 @@ module aly_white_apply
   // time samples of present layers
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (in_valid && in_present[l]) begin
+      if (z_load[l]) begin
         z_s0_q[l]   <= in_item.z[l];
         exp_s0_q[l] <= in_item.exponent[l];
       end
@@ -200,7 +230,7 @@ module aly_white_apply
   // multiply by the mantissa of 1/sqrt(M)
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (tag_q[0].valid && tag_q[0].present[l]) begin
+      if (product_load[l]) begin
         product_t root;
         root = product_t'({1'b0, slot[tag_q[0].slot].root_mant});
         product_s1_q[l][0] <= root * product_t'(z_s0_q[l].re);
@@ -213,7 +243,7 @@ module aly_white_apply
   // apply the exponents and round to the scaled format
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (tag_q[1].valid && tag_q[1].present[l]) begin
+      if (scaled_load[l]) begin
         scaled_s2_q[l].re <= scale_component(
             product_s1_q[l][0], exp_s1_q[l], slot[tag_q[1].slot].root_exp
         );
@@ -261,10 +291,10 @@ module aly_white_apply
   always_ff @(posedge clk) begin
     for (int row = 0; row < NUM_LAYERS; row++) begin
       for (int col = 0; col <= row; col++) begin
-        if (tag_q[2].valid && tag_q[2].whiten && tag_q[2].present[row]) begin
+        if (high_load[row]) begin
           high_s3_q[row][col] <= half_products[row][col];
         end
-        if (tag_q[3].valid && tag_q[3].whiten && tag_q[3].present[row]) begin
+        if (low_load[row]) begin
           low_s4_q[row][col] <= half_products[row][col];
         end
       end
@@ -274,7 +304,7 @@ module aly_white_apply
   // sum the products of every row of V^H xs
   always_ff @(posedge clk) begin
     for (int row = 0; row < NUM_LAYERS; row++) begin
-      if (tag_q[4].valid && tag_q[4].whiten && tag_q[4].present[row]) begin
+      if (sum_load[row]) begin
         sum_t real_sum;
         sum_t imag_sum;
         sum_t product  [PAIRS];
@@ -296,7 +326,7 @@ module aly_white_apply
   // round to the sample format
   always_ff @(posedge clk) begin
     for (int row = 0; row < NUM_LAYERS; row++) begin
-      if (tag_q[5].valid && tag_q[5].whiten && tag_q[5].present[row]) begin
+      if (white_load[row]) begin
         white_s6_q[row].re <= sat_sample(
             (sum_s5_q[row][0] + sum_t'(1 << (SAMPLE_SHIFT - 1))) >>> SAMPLE_SHIFT
         );
@@ -310,17 +340,17 @@ module aly_white_apply
   // linear estimate for aly_lin
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (tag_q[2].valid && tag_q[2].lin_payload && tag_q[2].present[l]) begin
+      if (eq_s3_load[l]) begin
         eq_s3_q[l].re <= round_eq(scaled_s2_q[l].re);
         eq_s3_q[l].im <= round_eq(scaled_s2_q[l].im);
       end
-      if (tag_q[3].valid && tag_q[3].lin_payload && tag_q[3].present[l]) begin
+      if (eq_s4_load[l]) begin
         eq_s4_q[l] <= eq_s3_q[l];
       end
-      if (tag_q[4].valid && tag_q[4].lin_payload && tag_q[4].present[l]) begin
+      if (eq_s5_load[l]) begin
         eq_s5_q[l] <= eq_s4_q[l];
       end
-      if (tag_q[5].valid && tag_q[5].lin_payload && tag_q[5].present[l]) begin
+      if (eq_s6_load[l]) begin
         eq_s6_q[l] <= eq_s5_q[l];
       end
     end

@@ -38,6 +38,7 @@ module aly_white_solve
   localparam int unsigned FACTOR_EXP = 12;
   localparam int unsigned GAIN_EXP = 15;
   localparam int unsigned BIAS_SHIFT = 7;
+  localparam int unsigned OFF_W = $clog2(OFF_DIAG_MAX);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -114,6 +115,27 @@ module aly_white_solve
   sample_cplx_t [LAYERS_MAX-1:0] column_q;
   bias_t [LAYERS_MAX-1:0] bias_q;
   gain_t [LAYERS_MAX-1:0] gain_q;
+
+  // write-back targets and values
+  logic factor_clear;
+  logic [OFF_W-1:0] write_index;
+  logic [LAYERS_MAX-1:0] d_diag_load;
+  logic [LAYERS_MAX-1:0] s_diag_load;
+  logic [LAYERS_MAX-1:0] v_diag_load;
+  logic [1:0][OFF_DIAG_MAX-1:0] d_off_load;
+  logic [1:0][OFF_DIAG_MAX-1:0] s_off_load;
+  logic [1:0][OFF_DIAG_MAX-1:0] v_off_load;
+  logic [1:0][LAYERS_MAX-1:0] column_load;
+  logic [LAYERS_MAX-1:0] gain_load;
+  ginv_diag_t d_diag_value;
+  cov_t d_off_value;
+  cov_t s_diag_value;
+  cov_t s_off_value;
+  factor_t v_diag_value;
+  factor_t v_off_value;
+  sample_t column_value;
+  gain_t gain_value;
+  bias_t bias_value;
 
   term_t term;
   acc_t rounded_q;
@@ -551,25 +573,35 @@ module aly_white_solve
   end
 
   // bias and gain of every layer
+  always_comb begin
+    logic [RECIP_MANT_W+GAIN_EXP-1:0] gain_wide;
+    ginv_diag_t diag;
+    diag = d_diag_q[gain_collect_q];
+    if (recip_out_exp <= ARITH_EXP_W'(GAIN_EXP)) begin
+      gain_wide = (RECIP_MANT_W + GAIN_EXP)'(recip_out_mant)
+          << (ARITH_EXP_W'(GAIN_EXP) - recip_out_exp);
+    end else begin
+      gain_wide = ((RECIP_MANT_W + GAIN_EXP)'(recip_out_mant)
+          + ((RECIP_MANT_W + GAIN_EXP)'(1) << (recip_out_exp - ARITH_EXP_W'(GAIN_EXP + 1))))
+          >> (recip_out_exp - ARITH_EXP_W'(GAIN_EXP));
+    end
+    gain_value = (gain_wide > (RECIP_MANT_W + GAIN_EXP)'({GAIN_W{1'b1}}))
+        ? {GAIN_W{1'b1}} : GAIN_W'(gain_wide);
+    if (diag >= UNIT_DIAG) begin
+      bias_value = '0;
+    end else begin
+      bias_value = BIAS_W'((32'(UNIT_DIAG) - 32'(diag) + 32'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
+    end
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      gain_load[l] = state_q == ST_GAIN && recip_out_valid && gain_collect_q == index_t'(l);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (state_q == ST_GAIN && recip_out_valid) begin
-      logic [RECIP_MANT_W+GAIN_EXP-1:0] gain_wide;
-      ginv_diag_t diag;
-      diag = d_diag_q[gain_collect_q];
-      if (recip_out_exp <= ARITH_EXP_W'(GAIN_EXP)) begin
-        gain_wide = (RECIP_MANT_W + GAIN_EXP)'(recip_out_mant)
-            << (ARITH_EXP_W'(GAIN_EXP) - recip_out_exp);
-      end else begin
-        gain_wide = ((RECIP_MANT_W + GAIN_EXP)'(recip_out_mant)
-            + ((RECIP_MANT_W + GAIN_EXP)'(1) << (recip_out_exp - ARITH_EXP_W'(GAIN_EXP + 1))))
-            >> (recip_out_exp - ARITH_EXP_W'(GAIN_EXP));
-      end
-      gain_q[gain_collect_q] <= (gain_wide > (RECIP_MANT_W + GAIN_EXP)'({GAIN_W{1'b1}}))
-          ? {GAIN_W{1'b1}} : GAIN_W'(gain_wide);
-      if (diag >= UNIT_DIAG) begin
-        bias_q[gain_collect_q] <= '0;
-      end else begin
-        bias_q[gain_collect_q] <= BIAS_W'((32'(UNIT_DIAG) - 32'(diag) + 32'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      if (gain_load[l]) begin
+        gain_q[l] <= gain_value;
+        bias_q[l] <= bias_value;
       end
     end
   end
@@ -600,76 +632,61 @@ module aly_white_solve
     endcase
   end
 
-  // write the component back
-  always_ff @(posedge clk) begin
-    if (state_q == ST_ARITH && count_ready_q && root_ready_q && whiten_q) begin
-      v_diag_q <= '0;
-      v_off_q  <= '0;
+  // The clear of V covers only the lanes below the layer count, because the
+  // lanes of absent layers never load.
+  always_comb begin
+    factor_clear = state_q == ST_ARITH && count_ready_q && root_ready_q && whiten_q;
+    if (write.phase == PH_VOFF) begin
+      write_index = OFF_W'(off(write.cursor.i, step_q));
+    end else if (write.phase == PH_ROW) begin
+      write_index = OFF_W'(off(step_q, write.cursor.j));
+    end else begin
+      write_index = OFF_W'(off(write.cursor.i, write.cursor.j));
+    end
+
+    d_diag_load = '0;
+    s_diag_load = '0;
+    v_diag_load = '0;
+    d_off_load  = '0;
+    s_off_load  = '0;
+    v_off_load  = '0;
+    column_load = '0;
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      v_diag_load[l] = factor_clear && index_t'(l) <= last_layer;
+    end
+    for (int row = 0; row < LAYERS_MAX; row++) begin
+      for (int col = row + 1; col < LAYERS_MAX; col++) begin
+        v_off_load[0][off_index(row, col)] = factor_clear && index_t'(col) <= last_layer;
+        v_off_load[1][off_index(row, col)] = factor_clear && index_t'(col) <= last_layer;
+      end
     end
     if (state_q == ST_DIAG) begin
-      v_diag_q[step_q] <= factor_t'(
-          FACTOR_W'(pivot_mant_q) << (ARITH_EXP_W'(FACTOR_EXP) - pivot_exp_q));
+      v_diag_load[step_q] = 1'b1;
     end
     if (write_valid) begin
-      int unsigned index;
-      acc_t value;
-      index = off(write.cursor.i, write.cursor.j);
       case (write.phase)
         PH_MEAN: begin
           if (write.cursor.i == write.cursor.j) begin
-            d_diag_q[write.cursor.i] <= (rounded_q > acc_t'(UNIT_DIAG)) ? UNIT_DIAG
-                : GINV_DIAG_W'(rounded_q);
-          end else if (write.cursor.comp) begin
-            d_off_q[index].im <= cov_t'(sat_signed(rounded_q, COV_W));
+            d_diag_load[write.cursor.i] = 1'b1;
           end else begin
-            d_off_q[index].re <= cov_t'(sat_signed(rounded_q, COV_W));
+            d_off_load[write.cursor.comp][write_index] = 1'b1;
           end
         end
-        PH_COV: begin
+        PH_COV, PH_SCHUR: begin
           if (write.cursor.i == write.cursor.j) begin
-            value = acc_t'({1'b0, d_diag_q[write.cursor.i]}) - rounded_q;
-            value = ((value > 0) ? value : acc_t'(0)) + acc_t'(1);
-            s_diag_q[write.cursor.i] <= cov_t'(sat_signed(value, COV_W));
-          end else if (write.cursor.comp) begin
-            s_off_q[index].im <= cov_t'(sat_signed(acc_t'(d_off_q[index].im) - rounded_q, COV_W));
+            s_diag_load[write.cursor.i] = 1'b1;
           end else begin
-            s_off_q[index].re <= cov_t'(sat_signed(acc_t'(d_off_q[index].re) - rounded_q, COV_W));
-          end
-        end
-        PH_VOFF: begin
-          index = off(write.cursor.i, step_q);
-          if (write.cursor.comp) begin
-            v_off_q[index].im <= factor_t'(sat_signed(rounded_q, FACTOR_W));
-          end else begin
-            v_off_q[index].re <= factor_t'(sat_signed(rounded_q, FACTOR_W));
+            s_off_load[write.cursor.comp][write_index] = 1'b1;
           end
         end
         PH_ROW: begin
-          index = off(step_q, write.cursor.j);
-          if (write.cursor.comp) begin
-            s_off_q[index].im <= cov_t'(sat_signed(rounded_q, COV_W));
-          end else begin
-            s_off_q[index].re <= cov_t'(sat_signed(rounded_q, COV_W));
-          end
+          s_off_load[write.cursor.comp][write_index] = 1'b1;
         end
-        PH_SCHUR: begin
-          if (write.cursor.i == write.cursor.j) begin
-            s_diag_q[write.cursor.i] <=
-                cov_t'(sat_signed(acc_t'(s_diag_q[write.cursor.i]) - rounded_q, COV_W));
-          end else if (write.cursor.comp) begin
-            s_off_q[index].im <= cov_t'(sat_signed(acc_t'(s_off_q[index].im) - rounded_q, COV_W));
-          end else begin
-            s_off_q[index].re <= cov_t'(sat_signed(acc_t'(s_off_q[index].re) - rounded_q, COV_W));
-          end
+        PH_VOFF, PH_NUPD: begin
+          v_off_load[write.cursor.comp][write_index] = 1'b1;
         end
-        PH_NUPD: begin
-          if (write.cursor.comp) begin
-            v_off_q[index].im <=
-                factor_t'(sat_signed(acc_t'(v_off_q[index].im) - rounded_q, FACTOR_W));
-          end else begin
-            v_off_q[index].re <=
-                factor_t'(sat_signed(acc_t'(v_off_q[index].re) - rounded_q, FACTOR_W));
-          end
+        PH_CHAN: begin
+          column_load[write.cursor.comp][write.cursor.j] = 1'b1;
         end
         default: begin
         end
@@ -677,13 +694,87 @@ module aly_white_solve
     end
   end
 
-  // whitened channel column, one row at a time
+  // values of the write-back
+  always_comb begin
+    acc_t diag_left;
+    cov_t d_off_old;
+    cov_t s_off_old;
+    factor_t v_off_old;
+    d_off_old = write.cursor.comp ? d_off_q[write_index].im : d_off_q[write_index].re;
+    s_off_old = write.cursor.comp ? s_off_q[write_index].im : s_off_q[write_index].re;
+    v_off_old = write.cursor.comp ? v_off_q[write_index].im : v_off_q[write_index].re;
+
+    d_diag_value = (rounded_q > acc_t'(UNIT_DIAG)) ? UNIT_DIAG : GINV_DIAG_W'(rounded_q);
+    d_off_value = cov_t'(sat_signed(rounded_q, COV_W));
+
+    if (write.phase == PH_COV) begin
+      diag_left = acc_t'({1'b0, d_diag_q[write.cursor.i]}) - rounded_q;
+      diag_left = ((diag_left > 0) ? diag_left : acc_t'(0)) + acc_t'(1);
+      s_diag_value = cov_t'(sat_signed(diag_left, COV_W));
+    end else begin
+      s_diag_value = cov_t'(sat_signed(acc_t'(s_diag_q[write.cursor.i]) - rounded_q, COV_W));
+    end
+
+    case (write.phase)
+      PH_COV:  s_off_value = cov_t'(sat_signed(acc_t'(d_off_old) - rounded_q, COV_W));
+      PH_ROW:  s_off_value = cov_t'(sat_signed(rounded_q, COV_W));
+      default: s_off_value = cov_t'(sat_signed(acc_t'(s_off_old) - rounded_q, COV_W));
+    endcase
+
+    if (state_q == ST_DIAG) begin
+      v_diag_value = factor_t'(FACTOR_W'(pivot_mant_q) << (ARITH_EXP_W'(FACTOR_EXP) - pivot_exp_q));
+    end else begin
+      v_diag_value = '0;
+    end
+
+    if (write_valid && write.phase == PH_VOFF) begin
+      v_off_value = factor_t'(sat_signed(rounded_q, FACTOR_W));
+    end else if (write_valid && write.phase == PH_NUPD) begin
+      v_off_value = factor_t'(sat_signed(acc_t'(v_off_old) - rounded_q, FACTOR_W));
+    end else begin
+      v_off_value = '0;
+    end
+
+    column_value = sample_t'(sat_signed(rounded_q, SAMPLE_W));
+  end
+
+  // write the component back
   always_ff @(posedge clk) begin
-    if (write_valid && write.phase == PH_CHAN) begin
-      if (write.cursor.comp) begin
-        column_q[write.cursor.j].im <= sample_t'(sat_signed(rounded_q, SAMPLE_W));
-      end else begin
-        column_q[write.cursor.j].re <= sample_t'(sat_signed(rounded_q, SAMPLE_W));
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      if (d_diag_load[l]) begin
+        d_diag_q[l] <= d_diag_value;
+      end
+      if (s_diag_load[l]) begin
+        s_diag_q[l] <= s_diag_value;
+      end
+      if (v_diag_load[l]) begin
+        v_diag_q[l] <= v_diag_value;
+      end
+      if (column_load[0][l]) begin
+        column_q[l].re <= column_value;
+      end
+      if (column_load[1][l]) begin
+        column_q[l].im <= column_value;
+      end
+    end
+    for (int e = 0; e < OFF_DIAG_MAX; e++) begin
+      if (d_off_load[0][e]) begin
+        d_off_q[e].re <= d_off_value;
+      end
+      if (d_off_load[1][e]) begin
+        d_off_q[e].im <= d_off_value;
+      end
+      if (s_off_load[0][e]) begin
+        s_off_q[e].re <= s_off_value;
+      end
+      if (s_off_load[1][e]) begin
+        s_off_q[e].im <= s_off_value;
+      end
+      if (v_off_load[0][e]) begin
+        v_off_q[e].re <= v_off_value;
+      end
+      if (v_off_load[1][e]) begin
+        v_off_q[e].im <= v_off_value;
       end
     end
   end
