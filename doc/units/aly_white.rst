@@ -274,7 +274,54 @@ The accumulator, the solver registers and the slots load only on the
 cycles that change them, and only for layers below the job's layer count.
 The apply stage loads its multiplier operands only for whitening jobs and
 the scaling registers only for layers below the layer count. Markers move
-only header registers.
+only header registers. At the start of a whitening solve the solver clears
+V in the lanes below the layer count only.
+
+Every per-layer register has a named load enable, one bit per layer lane or
+per off-diagonal entry (row, col), which belongs to layer col. The checker
+asserts that no enable is high for a lane at or above the layer count of
+the job whose item the register takes. It reads that layer count from
+``cfg_all_job`` by the context of the item, and times the apply stages from
+the sample input, so the checks do not reuse the lane gates of the RTL. The
+unit has no per-antenna or tree-level registers. The output FIFOs store
+whole items, whose lanes of absent layers are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - load enable
+     - assertion
+   * - group sums, diagonal and off-diagonal
+     - ``acc_diag_load``, ``acc_off_load``
+     - ``a_absent_group_diag``, ``a_absent_group_off``
+   * - slot bias and gain, V diagonal, V off-diagonal
+     - ``slot_lane_load``, ``slot_diag_load``, ``slot_off_load``
+     - ``a_absent_slot_lane``, ``a_absent_slot_diag``, ``a_absent_slot_off``
+   * - solver D, S and V, diagonal and off-diagonal
+     - ``d_diag_load``, ``s_diag_load``, ``v_diag_load``, ``d_off_load``,
+       ``s_off_load``, ``v_off_load``
+     - ``a_absent_d_diag``, ``a_absent_s_diag``, ``a_absent_v_diag``,
+       ``a_absent_d_off``, ``a_absent_s_off``, ``a_absent_v_off``
+   * - solver bias and gain, channel column
+     - ``gain_load``, ``column_load``
+     - ``a_absent_gain``, ``a_absent_column``
+   * - apply stages 0 to 2 (sample, product, scaled sample)
+     - ``z_load``, ``product_load``, ``scaled_load``
+     - ``a_absent_z``, ``a_absent_product``, ``a_absent_scaled``
+   * - apply whitening (high and low products, row sum, whitened sample)
+     - ``high_load``, ``low_load``, ``sum_load``, ``white_load``
+     - ``a_absent_high``, ``a_absent_low``, ``a_absent_sum``,
+       ``a_absent_white``
+   * - apply linear estimate, stages 3 to 6
+     - ``eq_s3_load`` to ``eq_s6_load``
+     - ``a_absent_eq_s3`` to ``a_absent_eq_s6``
+
+Each of these assertions was seen to fire. In a local copy of the RTL, a
+run-time switch forced each enable high in every lane whenever it was high
+in one, and ``white_layers`` seed 1 then stopped on the assertion of that
+enable. The V clear as it was before, over every lane, fired
+``a_absent_v_diag`` in the same way.
 
 Timing
 ------

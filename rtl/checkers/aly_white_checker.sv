@@ -108,6 +108,12 @@ module aly_white_checker
   ))
   else $error("aly_white: sample item changed while held");
 
+  // a symbol opens with its first group
+  a_group_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_take && !mmse_white_item.hdr.symbol_first |-> acc_active)
+  else $error("aly_white: group accepted outside a symbol without symbol_first");
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !busy |-> !white_qr_chan_valid && !white_qr_re_valid && !white_lin_valid)

@@ -82,6 +82,7 @@ module aly_white
   logic group_data;
   logic group_marker;
   logic group_accept;
+  logic group_first;
   logic marker_take;
   logic solve_start;
   logic solve_release;
@@ -146,6 +147,7 @@ module aly_white
   assign mmse_white_ready = gate_open && alive_q
       && (mmse_white_item.hdr.marker ? marker_take : !acc_full_q);
   assign group_accept = group_data && mmse_white_ready;
+  assign group_first = group_accept && mmse_white_item.hdr.symbol_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,7 +177,7 @@ module aly_white
     if (marker_take) begin
       pending_ctx_q <= mmse_white_item.hdr.ctx;
     end
-    if (group_accept && mmse_white_item.hdr.symbol_first) begin
+    if (group_first) begin
       acc_ctx_q <= mmse_white_item.hdr.ctx;
       acc_symbol_q <= mmse_white_item.hdr.symbol;
     end
