@@ -2666,8 +2666,8 @@ of 120 minutes.
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
-M04, M09, M10, M18 and M20 survived the tests first named in their rows.
-Each except M04 now has a test aimed at it or an equivalence proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
+M04, M09, M10, M18, M20 and M32 survived the tests first named in their
+rows. Each except M04 now has a test aimed at it or an equivalence proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
 copy of the repository whose table row names the new test, with
 ``dv/tb/run_unit_tests.sh`` for the unit test and with
 ``dv/mutants/proofs/prove.sh`` for the proofs.
@@ -2720,12 +2720,16 @@ copy of the repository whose table row names the new test, with
        this test, because a lone vector in any level kept the engine's
        ``busy`` high through its other terms
    * - M32
-     - ``unit white_reset 1``
-     - survived: the mutant changes the reset value of ``fill_q``, the slot
-       that the solver of ``aly_white`` fills. ``fill_q`` is loaded on every
-       solver start and read only when the solver finishes, which it does
-       only for a symbol it started, so the reset value is never read. The
-       mutant looks equivalent, but no proof has been run
+     - ``unit white_reset 1``, ``dv/mutants/proofs/prove.sh M32``
+     - proved equivalent, under an assumption that is asserted in
+       simulation. The mutant changes the reset value of ``fill_q``, the
+       slot that the solver of ``aly_white`` fills, and survived
+       ``white_reset``. The proof compares ``slot_load`` from reset and
+       leaves ``solve_start``, ``tail_q`` and ``solve_done`` free, under
+       the assumption that the solver finishes only after a start since
+       reset (``a_done_after_start``). The same miter from any state fails.
+       The proof took 58 s in all and under 190 MB (``time`` of
+       ``prove.sh M32``)
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore
@@ -2754,13 +2758,35 @@ seconds.
 A mutant whose module differs from reset on its own, as M04 does, can only
 be equivalent at the scope of a parent. Its configuration then names the
 parent (``scope``), the outputs to compare, the parent's input assumptions
-and the wires to leave free. ``prove.sh`` skips eqy, builds the miter of
+and the wires to leave free. It can also add wrapper registers that an
+assumption reads (``aux``) and name a flop whose only reader must be the
+compared wire (``reader``). ``prove.sh`` skips eqy, builds the miter of
 the parent and its mutated copy with ``scope_miter.py`` and proves it from
 reset with abc pdr, and the same miter from any state must fail. A free
 wire is an input shared by both copies, so the proof covers every value it
 can take. Check that the cut reaches every reader in both copies, because a
 wire that Yosys merged with another name can keep its old driver in one
 copy.
+
+``fill_q`` of M32 has one reader, ``slot_load``, the load enable of the two
+slots, so M32 is proved at ``aly_white`` on ``slot_load`` alone. A miter of
+the whole unit with the solver in place ran 20 minutes of abc pdr without a
+result, because pdr had to show that the two copies of the solver and
+stream control stay in step. The configuration therefore cuts the three
+wires that ``fill_q`` and ``slot_load`` read, which leaves the two copies of
+``fill_q`` and ``slot_load`` in the miter. Without a constraint the free
+``solve_done`` could rise before the first start, so the wrapper keeps a
+register of starts since reset (``aux`` in the configuration) and assumes
+that ``solve_done`` is high only after one. ``aly_white_checker`` asserts
+the same rule in every simulation of ``aly_white`` (``a_done_after_start``),
+and it held in the 18 unit runs of ``aly_white`` and in the top-level
+runs ``dfts_sizes`` (seeds 1 to 3) and ``job_dfts`` (seeds 1 and 2) of the
+large build. Before the miter is built, ``scope_miter.py`` checks that
+``slot_load`` is the only reader of ``fill_q`` (``reader`` in the
+configuration). It follows every path from ``fill_q`` through the netlist
+that Yosys elaborates from the unmutated RTL and fails if one reaches a flop
+other than ``fill_q`` itself, a memory or an output before ``slot_load``.
+The same check with ``tail_q`` in place of ``fill_q`` fails, as it must.
 
 The SAT strategy cut the proof of M10 from 13 minutes to under 2. The
 figures are from ``time dv/mutants/proofs/prove.sh M10`` and the summary

@@ -103,7 +103,8 @@ other DFT-spread job is linear here, and it gets no factorization.
 
 The group input holds, per symbol, the symbol's N = M/G groups in order,
 the first with ``symbol_first`` and the last with ``symbol_last``, and the
-job ends with its marker. The sample input is the output of ``aly_idft``
+job ends with its marker. The checker asserts that a group without
+``symbol_first`` arrives only inside a symbol (``a_group_open``). The sample input is the output of ``aly_idft``
 (``units/aly_idft.rst``). Symbols arrive on both inputs in the same order.
 
 The outputs carry the following, in job and symbol order.
@@ -377,3 +378,12 @@ Reset
 Reset empties the accumulator, the slots, the solver and the output FIFOs.
 Both input readies and every output valid are low while ``rst_n`` is low,
 and the readies stay low until the first clock edge after its release.
+
+The slot that the solver fills (``fill_q``) is loaded on every solver start
+and read only by ``slot_load`` when the solver finishes, so its reset value
+is never used. The checker asserts that the solver finishes only after a
+start since reset (``a_done_after_start``), and the equivalence proof of
+mutant M32 in ``verification.rst`` assumes this rule. In the local copy
+described under "Power", ``a_done_after_start`` fired when ``done`` was
+forced high in the idle state, and ``a_group_open`` fired when the symbol
+in progress was forgotten after every group.

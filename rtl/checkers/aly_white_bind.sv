@@ -35,6 +35,8 @@ bind aly_white aly_white_checker u_checker (
     .release_index      (release_index),
     .oldest_index       (oldest_q),
     .cfg_all_job        (cfg_all_job),
+    .solve_start        (solve_start),
+    .solve_done         (solve_done),
     .solve_busy         (solve_busy),
     .solve_ctx          (solve_ctx),
     .acc_diag_load      (acc_diag_load),

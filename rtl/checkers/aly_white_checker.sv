@@ -37,6 +37,8 @@ module aly_white_checker
     input logic                                            release_index,
     input logic                                            oldest_index,
     input job_t       [     NUM_CTX-1:0]                   cfg_all_job,
+    input logic                                            solve_start,
+    input logic                                            solve_done,
     input logic                                            solve_busy,
     input ctx_t                                            solve_ctx,
     input logic       [  LAYERS_MAX-1:0]                   acc_diag_load,
@@ -69,6 +71,7 @@ module aly_white_checker
   localparam logic [RSQRT_IN_W-1:0] PIVOT_MIN = 1;
   localparam logic [RSQRT_IN_W-1:0] PIVOT_MAX = (1 << 25) - 1;
 
+  logic solve_seen_q;
   logic sample_take;
   logic group_take;
   layer_count_t group_layers;
@@ -80,6 +83,15 @@ module aly_white_checker
   assign group_layers = cfg_all_job[mmse_white_item.hdr.ctx].layers;
   assign solve_layers = cfg_all_job[solve_ctx].layers;
   assign sample_layers = cfg_all_job[idft_white_item.hdr.ctx].layers;
+
+  // solver starts since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_seen_q <= 1'b0;
+    end else if (solve_start) begin
+      solve_seen_q <= 1'b1;
+    end
+  end
 
   // handshakes
   a_group_gate :
@@ -113,6 +125,11 @@ module aly_white_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       group_take && !mmse_white_item.hdr.symbol_first |-> acc_active)
   else $error("aly_white: group accepted outside a symbol without symbol_first");
+
+  // The proof of mutant M32 assumes this.
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_done |-> solve_seen_q)
+  else $error("aly_white: solver finished without a start since reset");
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,6 +20,8 @@ scope=""
 compare=""
 keep=""
 cut=""
+aux=""
+reader=""
 assume=""
 . "$config"
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
@@ -73,7 +75,7 @@ fi
 # miter from any state must fail, or the proof is not shown to need reset.
 if [ -n "$scope" ]; then
   SOURCES="$sources" GOLD_FILE="$root/$file" MUTANT="$mutant" SCOPE="$scope" \
-    COMPARE="$compare" KEEP="$keep" CUT="$cut" ASSUME="$assume" python3 - > "$work/scope.json" <<'PY'
+    COMPARE="$compare" KEEP="$keep" CUT="$cut" AUX="$aux" READER="$reader" ASSUME="$assume" python3 - > "$work/scope.json" <<'PY'
 import json, os
 gold = os.environ["SOURCES"].split()
 gate = [os.environ["MUTANT"] if s == os.environ["GOLD_FILE"] else s for s in gold]
@@ -81,6 +83,8 @@ print(json.dumps({
     "scope": os.environ["SCOPE"], "gold": gold, "gate": gate,
     "compare": os.environ["COMPARE"].split(), "keep": os.environ["KEEP"].split(),
     "cut": os.environ["CUT"].split(),
+    "reader": os.environ["READER"].split(),
+    "aux": [line for line in os.environ["AUX"].split("\n") if line.strip()],
     "assume": [line for line in os.environ["ASSUME"].split("\n") if line.strip()],
 }, indent=1))
 PY

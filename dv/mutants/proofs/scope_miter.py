@@ -6,11 +6,12 @@ Usage: scope_miter.py [--any-state] WORK CONFIG
 The mutated file sits below the module named as scope in CONFIG, a JSON
 file with the keys scope, gold (source files), gate (the same list with
 the mutant in place of its file), compare (output ports, every output
-when empty), cut (wires made
-free inputs shared by both copies), keep (internal wires exposed for the
-assumptions) and assume (assumption lines for the wrapper, in which a
-wire w of the scope reads as gold_w and an input i as in_i). Cut wires
-are driven by new inputs, so the two copies see the same free values and
+when empty), cut (wires made free inputs shared by both copies), keep
+(internal wires exposed for the assumptions), aux (optional lines placed
+in the wrapper as they are, such as a register that an assumption reads),
+assume (assumption lines for the wrapper, in which a wire w of the scope
+reads as gold_w and an input i as in_i) and reader (optional, a flop and
+the one wire that may read it). Cut wires are driven by new inputs, so the two copies see the same free values and
 whatever drove the wires is dropped. rst_n is held low in the first step.
 The exit code is 0 for a proof, 1 for a counterexample and 3 when the proof
 did not finish or could not run.
@@ -46,6 +47,56 @@ def side_script(name, sources, config):
     return lines
 
 
+def check_reader(work, config):
+    """Check in the gold netlist that the flop reaches only itself and the
+    named wire, through logic without flops."""
+    flop, target = config["reader"]
+    script = [f"read_slang {' '.join(config['gold'])} --top {config['scope']}",
+              f"hierarchy -top {config['scope']}", "proc", "opt_clean",
+              "write_json reader.json"]
+    with open(os.path.join(work, "reader.ys"), "w") as f:
+        f.write("\n".join(script) + "\n")
+    result = subprocess.run(["yosys", "-q", "-l", "reader.log", "reader.ys"], cwd=work)
+    if result.returncode:
+        return "yosys failed, see reader.log"
+    module = json.load(open(os.path.join(work, "reader.json")))["modules"][config["scope"]]
+    nets = module["netnames"]
+    if flop not in nets or target not in nets:
+        return f"{flop} or {target} not found"
+    start = set(nets[flop]["bits"])
+    stop = set(nets[target]["bits"])
+    outputs = {bit for port in module["ports"].values() if port["direction"] == "output"
+               for bit in port["bits"]}
+
+    # follow every reader forward until it ends in the flop itself or the target
+    seen = set(start)
+    queue = list(start)
+    while queue:
+        bit = queue.pop()
+        if bit in stop:
+            continue
+        if bit in outputs:
+            return f"{flop} reaches an output of {config['scope']}"
+        for name, cell in module["cells"].items():
+            directions = cell["port_directions"]
+            if not any(directions[port] == "input" and bit in bits
+                       for port, bits in cell["connections"].items()):
+                continue
+            driven = [b for port, bits in cell["connections"].items()
+                      if directions[port] == "output" for b in bits]
+            if not cell["type"].startswith("$") or cell["type"].startswith("$mem"):
+                return f"{flop} reaches the cell {name}"
+            if "Q" in cell["connections"]:
+                if set(driven) <= start:
+                    continue
+                return f"{flop} reaches the flop {name}"
+            for b in driven:
+                if b not in seen:
+                    seen.add(b)
+                    queue.append(b)
+    return ""
+
+
 def main():
     args = sys.argv[1:]
     any_state = "--any-state" in args
@@ -56,6 +107,15 @@ def main():
     work, config_file = args
     config = json.load(open(config_file))
     os.makedirs(work, exist_ok=True)
+
+    # check that the compared wire is the only reader of the named flop
+    if config.get("reader"):
+        problem = check_reader(work, config)
+        if problem:
+            print(f"scope miter: reader check failed: {problem}")
+            return 3
+        print(f"scope miter: {config['reader'][1]} is the only reader of {config['reader'][0]}",
+              flush=True)
 
     # build each copy on its own, then the miter of the compared ports
     script = side_script("gold", config["gold"], config)
@@ -102,6 +162,8 @@ def main():
         connections.append(f".{name}({name})")
     if not any_state:
         lines.append("  always @* if (!started) assume (!in_rst_n);")
+    for line in config.get("aux", []):
+        lines.append(f"  {line}")
     for assumption in config["assume"]:
         lines.append(f"  always @* {assumption}")
     lines.append("  wire trigger;")
