@@ -2744,7 +2744,9 @@ the first step and lets every other input run free
 (``dv/mutants/proofs/reset_miter.py``, SymbiYosys with abc pdr, an unbounded
 proof). As a control, the same miter started from any state must fail. The
 configuration of each proof (top module, its other sources, the unmatched
-flops) is in ``dv/mutants/proofs/<id>.conf``.
+flops) is in ``dv/mutants/proofs/<id>.conf``. The wrapper that drives the miter and
+the SymbiYosys configuration are shared with ``scope_miter.py``, below,
+through ``dv/mutants/proofs/miter_common.py``.
 
 M15 changes a comparison in the function that fills the constant table of
 ``aly_lin``, and both sides give the same table. eqy would split

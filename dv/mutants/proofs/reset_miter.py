@@ -7,10 +7,11 @@ the module and its mutant in which only the named signals are compared,
 holds rst_n low in the first step, and runs SymbiYosys with abc pdr for an
 unbounded proof. Constant x bits become zero in both copies alike.
 """
-import json
 import os
 import subprocess
 import sys
+
+import miter_common
 
 
 def main():
@@ -52,57 +53,12 @@ def main():
         return 1
 
     # drive every input freely, with rst_n low in the first step
-    ports = json.load(open(os.path.join(work, "miter.json")))["modules"]["miter"]["ports"]
-    lines = ["module top (input clk);", "  reg started = 1'b0;",
-             "  always @(posedge clk) started <= 1'b1;"]
-    connections = []
-    for name, port in ports.items():
-        if port["direction"] != "input":
-            continue
-        width = len(port["bits"])
-        if name == "in_clk":
-            connections.append(f".{name}(clk)")
-            continue
-        lines.append(f"  (* anyseq *) wire [{width - 1}:0] {name};")
-        connections.append(f".{name}({name})")
-    if "in_rst_n" not in ports:
+    if not miter_common.write_wrapper(work, any_state):
         print("reset miter: the module has no rst_n input")
         return 1
-    if not any_state:
-        lines.append("  always @* if (!started) assume (!in_rst_n);")
-    lines.append("  wire trigger;")
-    lines.append("  miter u_miter (" + ", ".join(connections) + ", .trigger(trigger));")
-    lines.append("endmodule")
-    with open(os.path.join(work, "wrapper.sv"), "w") as f:
-        f.write("\n".join(lines) + "\n")
 
-    sby = """[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_rtlil miter.il
-read_verilog -formal wrapper.sv
-prep -top top
-async2sync
-dffunmap
-setundef -zero -undriven
-
-[files]
-miter.il
-wrapper.sv
-"""
-    with open(os.path.join(work, "reset.sby"), "w") as f:
-        f.write(sby)
     print("reset miter: running SymbiYosys (abc pdr)", flush=True)
-    result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    with open(os.path.join(work, "sby.log"), "w") as f:
-        f.write(result.stdout)
-    status = open(os.path.join(work, "reset", "status")).read().split()[0] \
-        if os.path.exists(os.path.join(work, "reset", "status")) else "ERROR"
+    status = miter_common.run_sby(work, "reset")
     print(f"reset miter: {status}")
     return 0 if status == "PASS" else 1
 

@@ -21,6 +21,8 @@ import os
 import subprocess
 import sys
 
+import miter_common
+
 
 def side_script(name, sources, config):
     scope = config["scope"]
@@ -141,67 +143,12 @@ def main():
         return 3
 
     # drive every input freely, with rst_n low in the first step
-    ports = json.load(open(os.path.join(work, "miter.json")))["modules"]["miter"]["ports"]
-    if "in_rst_n" not in ports:
+    if not miter_common.write_wrapper(work, any_state, config.get("aux", []), config["assume"]):
         print("scope miter: the module has no rst_n input")
         return 3
-    lines = ["module top (input clk);", "  reg started = 1'b0;",
-             "  always @(posedge clk) started <= 1'b1;"]
-    connections = []
-    for name, port in ports.items():
-        width = len(port["bits"])
-        if port["direction"] == "input":
-            if name == "in_clk":
-                connections.append(f".{name}(clk)")
-                continue
-            lines.append(f"  (* anyseq *) wire [{width - 1}:0] {name};")
-        elif name.startswith("gold_"):
-            lines.append(f"  wire [{width - 1}:0] {name};")
-        else:
-            continue
-        connections.append(f".{name}({name})")
-    if not any_state:
-        lines.append("  always @* if (!started) assume (!in_rst_n);")
-    for line in config.get("aux", []):
-        lines.append(f"  {line}")
-    for assumption in config["assume"]:
-        lines.append(f"  always @* {assumption}")
-    lines.append("  wire trigger;")
-    lines.append("  miter u_miter (" + ", ".join(connections) + ", .trigger(trigger));")
-    lines.append("endmodule")
-    with open(os.path.join(work, "wrapper.sv"), "w") as f:
-        f.write("\n".join(lines) + "\n")
 
-    sby = """[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_rtlil miter.il
-read_verilog -formal wrapper.sv
-prep -top top
-async2sync
-dffunmap
-splitcells
-splitnets -driver
-opt_clean
-setundef -zero -undriven
-
-[files]
-miter.il
-wrapper.sv
-"""
-    with open(os.path.join(work, "scope.sby"), "w") as f:
-        f.write(sby)
     print("scope miter: running SymbiYosys (abc pdr)", flush=True)
-    result = subprocess.run(["sby", "-f", "scope.sby"], cwd=work,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    with open(os.path.join(work, "sby.log"), "w") as f:
-        f.write(result.stdout)
-    status_file = os.path.join(work, "scope", "status")
-    status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    status = miter_common.run_sby(work, "scope", split=True)
     print(f"scope miter: {status}")
     return {"PASS": 0, "FAIL": 1}.get(status, 3)
 
