@@ -707,9 +707,9 @@ module aly_white_solve
     d_diag_value = (rounded_q > acc_t'(UNIT_DIAG)) ? UNIT_DIAG : GINV_DIAG_W'(rounded_q);
     d_off_value = cov_t'(sat_signed(rounded_q, COV_W));
 
+    diag_left = acc_t'({1'b0, d_diag_q[write.cursor.i]}) - rounded_q;
+    diag_left = ((diag_left > 0) ? diag_left : acc_t'(0)) + acc_t'(1);
     if (write.phase == PH_COV) begin
-      diag_left = acc_t'({1'b0, d_diag_q[write.cursor.i]}) - rounded_q;
-      diag_left = ((diag_left > 0) ? diag_left : acc_t'(0)) + acc_t'(1);
       s_diag_value = cov_t'(sat_signed(diag_left, COV_W));
     end else begin
       s_diag_value = cov_t'(sat_signed(acc_t'(s_diag_q[write.cursor.i]) - rounded_q, COV_W));
