@@ -2721,15 +2721,14 @@ copy of the repository whose table row names the new test, with
        ``busy`` high through its other terms
    * - M32
      - ``unit white_reset 1``, ``dv/mutants/proofs/prove.sh M32``
-     - proved equivalent, under an assumption that is asserted in
-       simulation. The mutant changes the reset value of ``fill_q``, the
+     - proved equivalent. The mutant changes the reset value of ``fill_q``, the
        slot that the solver of ``aly_white`` fills, and survived
        ``white_reset``. The proof compares ``slot_load`` from reset and
        leaves ``solve_start``, ``tail_q`` and ``solve_done`` free, under
        the assumption that the solver finishes only after a start since
-       reset (``a_done_after_start``). The same miter from any state fails.
-       The proof took 58 s in all and under 190 MB (``time`` of
-       ``prove.sh M32``)
+       reset (``a_done_after_start``), which is proved on its own. The same
+       miter from any state fails. The proof took 52 s in all and under
+       180 MB (``time`` of ``prove.sh M32``)
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore
@@ -2783,7 +2782,10 @@ that ``solve_done`` is high only after one. ``aly_white_checker`` asserts
 the same rule in every simulation of ``aly_white`` (``a_done_after_start``),
 and it held in the 18 unit runs of ``aly_white`` and in the top-level
 runs ``dfts_sizes`` (seeds 1 to 3) and ``job_dfts`` (seeds 1 and 2) of the
-large build. Before the miter is built, ``scope_miter.py`` checks that
+large build. ``prove.sh`` also proves the rule on ``aly_white_solve`` with
+every input free, from reset with abc pdr (``lemma`` in the configuration,
+``dv/mutants/proofs/m32_lemma.sby``). The same run with ``done`` asserted
+never to rise fails, so the solver does finish in that proof. Before the miter is built, ``scope_miter.py`` checks that
 ``slot_load`` is the only reader of ``fill_q`` (``reader`` in the
 configuration). It follows every path from ``fill_q`` through the netlist
 that Yosys elaborates from the unmutated RTL and fails if one reaches a flop

@@ -22,6 +22,7 @@ keep=""
 cut=""
 aux=""
 reader=""
+lemma=""
 assume=""
 . "$config"
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
@@ -98,6 +99,15 @@ PY
     fail "control miter from any state did not fail, so the reset proof is not shown to matter"
   fi
   echo "mutant $id: control miter from any state fails as expected"
+
+  # An assumption of the miter may be proved on its own, on the unit that
+  # drives the cut wires.
+  if [ -n "$lemma" ]; then
+    sby -f -d "$work/lemma" "$lemma" > "$work/lemma.log" 2>&1
+    status=$(cat "$work/lemma/status" 2>/dev/null | cut -d' ' -f1)
+    [ "$status" = PASS ] || fail "assumption not proved by $lemma, see $work/lemma.log"
+    echo "mutant $id: assumption proved by $lemma"
+  fi
   echo "PASS mutant $id: proved equivalent ($compare of $scope from reset)"
   echo "1 passed, 0 failed"
   exit 0
