@@ -382,8 +382,9 @@ and the readies stay low until the first clock edge after its release.
 The slot that the solver fills (``fill_q``) is loaded on every solver start
 and read only by ``slot_load`` when the solver finishes, so its reset value
 is never used. The checker asserts that the solver finishes only after a
-start since reset (``a_done_after_start``), and the equivalence proof of
-mutant M32 in ``verification.rst`` assumes this rule. In the local copy
+start since reset (``a_done_after_start``). The equivalence proof of
+mutant M32 in ``verification.rst`` assumes this rule and proves it on
+``aly_white_solve``. In the local copy
 described under "Power", ``a_done_after_start`` fired when ``done`` was
 forced high in the idle state, and ``a_group_open`` fired when the symbol
 in progress was forgotten after every group.
