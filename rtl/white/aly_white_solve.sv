@@ -39,6 +39,7 @@ module aly_white_solve
   localparam int unsigned GAIN_EXP = 15;
   localparam int unsigned BIAS_SHIFT = 7;
   localparam int unsigned OFF_W = $clog2(OFF_DIAG_MAX);
+  localparam int unsigned LANE_W = $clog2(LAYERS_MAX);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -661,20 +662,20 @@ module aly_white_solve
       end
     end
     if (state_q == ST_DIAG) begin
-      v_diag_load[step_q] = 1'b1;
+      v_diag_load[LANE_W'(step_q)] = 1'b1;
     end
     if (write_valid) begin
       case (write.phase)
         PH_MEAN: begin
           if (write.cursor.i == write.cursor.j) begin
-            d_diag_load[write.cursor.i] = 1'b1;
+            d_diag_load[LANE_W'(write.cursor.i)] = 1'b1;
           end else begin
             d_off_load[write.cursor.comp][write_index] = 1'b1;
           end
         end
         PH_COV, PH_SCHUR: begin
           if (write.cursor.i == write.cursor.j) begin
-            s_diag_load[write.cursor.i] = 1'b1;
+            s_diag_load[LANE_W'(write.cursor.i)] = 1'b1;
           end else begin
             s_off_load[write.cursor.comp][write_index] = 1'b1;
           end
@@ -686,7 +687,7 @@ module aly_white_solve
           v_off_load[write.cursor.comp][write_index] = 1'b1;
         end
         PH_CHAN: begin
-          column_load[write.cursor.comp][write.cursor.j] = 1'b1;
+          column_load[write.cursor.comp][LANE_W'(write.cursor.j)] = 1'b1;
         end
         default: begin
         end
