@@ -2727,8 +2727,8 @@ copy of the repository whose table row names the new test, with
        leaves ``solve_start``, ``tail_q`` and ``solve_done`` free, under
        the assumption that the solver finishes only after a start since
        reset (``a_done_after_start``), which is proved on its own. The same
-       miter from any state fails. The proof took 52 s in all and under
-       180 MB (``time`` of ``prove.sh M32``)
+       miter from any state fails. The proof took 52 to 68 s in all on a
+       loaded machine and under 190 MB (``time`` of ``prove.sh M32``)
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore
