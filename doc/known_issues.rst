@@ -38,13 +38,7 @@ Targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - mutant M32 (reset value of ``fill_q`` in ``aly_white``)
-     - Survives. The register is loaded on every solver start and read only when the solver finishes, so the mutant looks equivalent, but no proof has finished: eqy on ``aly_white`` ran out of memory on the slot partitions.
+No test or mutant fails, so ``dv/known_failures.txt`` is empty.
 
 Weaknesses
 ----------
@@ -78,7 +72,5 @@ Weaknesses
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
-   * - isolation checks of aly_white
-     - ``aly_white`` holds the group sums, factor registers and slot lanes of absent layers, but its checker has no assertion that shows it.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.

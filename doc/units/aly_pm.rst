@@ -293,6 +293,9 @@ on every edge on which their stage loads an item whose job lacks the lane.
    * - aly_mmse
      - group inverse operands per layer
      - ``aly_mmse_ginv_checker``
+   * - aly_white
+     - group sums, slot lanes, solver D, S and V, bias, gain and channel column, and apply-stage operands per layer
+     - ``aly_white_checker``
 
 Target 4 measurement
 --------------------
