@@ -21,7 +21,7 @@ sources are in ``dv/tb/top``.
    * - ``tb_jobs.h``, ``tb_jobs.cpp``
      - job generator, memory image writer, software driver, input pacing
    * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
-       ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``
+       ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``, ``tb_spec_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -58,7 +58,8 @@ For the large build the script runs
      dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
      dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
      dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
-     dv/tb/top/tb_dfts_tests.cpp dv/model/aly_model.cpp
+     dv/tb/top/tb_dfts_tests.cpp dv/tb/top/tb_spec_tests.cpp \
+     dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
 which sets the parameters 2, 4, 1, 8, 106 and 0 itself, so the script passes
@@ -133,6 +134,9 @@ tests choose per run.
      - SLVERR or DECERR on chosen beat addresses
    * - write response
      - SLVERR or DECERR on bursts that start in chosen ranges
+   * - AWREADY after WVALID
+     - AWREADY is raised only in cycles in which WVALID is high, as some
+       slaves do
 
 Read data is the memory's content when the beat is presented, so a read
 issued before its data is written returns stale bytes. On ``rst_n`` low
@@ -172,6 +176,20 @@ streams, refills the slot with 0xEE, writes COMP_RD and clears DONE and
 ERROR. It also checks that COMP_WR never counts a record whose B response
 the memory model has not given, and that every rise of ``irq_done`` follows
 a new record B response.
+
+Two watchers are used by the tests of ``tb_spec_tests.cpp`` that run valid
+jobs. The write-order watcher fails a run if an LLR stream is strobed out of
+stream order, if an LLR burst of a job is issued after one of a later job,
+if a record is written anywhere but the next slot, or if a record's AW is
+issued before every byte of its job's streams has been strobed and every
+one of its LLR bursts has had its B response. The read-order watcher fails
+a run if a job reads its RE records, or its headers and channel blocks, out
+of symbol order, or reads a symbol's channel block before its header. A
+channel block reused through CH_STRIDE 0 must only follow the first header.
+The RE records and the header of one symbol may be read in either order,
+and a later symbol's header and channel block may be read while RE records
+of an earlier one are still being read, because channel reads take
+priority.
 
 Paced jobs have their headers and channel blocks written at once and their
 RE records written at air time. The driver adds the records that have
@@ -292,10 +310,29 @@ Unit testbenches
 
 The reciprocal square root and reciprocal blocks, ``aly_qr``, the
 ``aly_kb`` engine, ``aly_idft`` and ``aly_white`` have testbenches of their own. Each is a C++ program built
-by Verilator around a small SystemVerilog top that instantiates the unit with
-the large build's parameters and turns its packed stream items into plain
-ports. Assertions are on (``--assert -DALY_ASSERT``), with the unit's checker
-and bind files, ``aly_common_bind.sv`` and the common checkers compiled in.
+by Verilator around a small SystemVerilog top that instantiates the unit and
+turns its packed stream items into plain ports. The tops default to the large
+build's parameters. The tops of ``aly_qr``, the ``aly_kb`` engine and
+``aly_mmse`` also take the small build's values, which the script passes as
+``-G`` options, with the same values given to the C++ code as ``TB_``
+macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build directory
+     - parameters
+   * - ``build/unit/qr_small``
+     - ``NUM_LAYERS`` 2, ``NUM_ANTENNAS`` 4
+   * - ``build/unit/kb_small``
+     - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 8
+   * - ``build/unit/mmse_small``
+     - ``NUM_LAYERS`` 2, ``NUM_ANTENNAS`` 4, ``DFTS_EN`` 0
+
+``aly_idft`` and ``aly_white`` are not part of the small build, so they run
+the large build's parameters only. Assertions are on (``--assert
+-DALY_ASSERT``), with the unit's checker and bind files,
+``aly_common_bind.sv`` and the common checkers compiled in.
 The RTL of a unit is every file of its directory in ``rtl/large.f``, with
 ``rtl/pkg/aly_pkg.sv``, the common wrappers and any other file that the
 unit's own list (``rtl/<unit>.f``) adds, such as the arithmetic blocks that
@@ -329,7 +366,7 @@ unit's own list (``rtl/<unit>.f``) adds, such as the arithmetic blocks that
      - the whitening arithmetic of ``numerics.rst`` in Python integers,
        checked against the dumped port values
    * - ``dv/tb/run_unit_tests.sh``
-     - builds the five programs, runs every test on its fixed seeds
+     - builds the testbenches, runs every test on its fixed seeds
 
 Running
 ~~~~~~~
@@ -345,14 +382,16 @@ You run the whole suite, or the tests whose name matches a pattern, with
 
 The script builds each testbench into ``build/unit/<unit>`` with
 ``-j 2``, runs every test once per seed of the list at its top, writes a log
-per run to ``build/unit/logs``, prints the ``RESULT`` lines of each run and
-ends with ``N passed, M failed``. It exits non-zero on any failure, and a
+per run to ``build/unit/logs`` (``small_<test>_<seed>.log`` for a small
+build), prints the ``RESULT`` lines of each run and ends with ``N passed, M failed``. It exits non-zero on any failure, and a
 build that fails, a missing binary, a crash or a time-out counts as a
 failure of every run it affects. After each ``aly_qr`` run it checks the
 dump with ``check_qr.py``, and after each ``aly_white`` run with
 ``check_white.py``, whose failure fails the run. A clean build takes
 about five minutes, most of it for the engine, and the runs less than a
-minute.
+minute. The two small builds of ``aly_qr`` and ``aly_kb`` add about two
+minutes: their clean builds and runs took 132 s with ``-j 2`` on 8 cores
+shared with other jobs (load average about 17), of which 13 s were runs.
 
 Every flop starts from a random value, and the seed sets both the
 testbench's random stream (mixed with the test name) and Verilator's. A run
@@ -418,41 +457,51 @@ Tests
    * - test
      - stimulus
      - seeds
+     - seeds, small build
    * - ``arith_table``
      - every table index of both blocks at every shift that reaches it, at
        both bucket edges and one value inside, one input per cycle
      - 1 2
+     -
    * - ``arith_random``
      - 20,000 random inputs per block, uniform and log-uniform, powers of two
        and four and their neighbours, zero and full scale, with 30% gaps
      - 1 2 3
+     -
    * - ``arith_reset``
      - 20 resets with both pipelines full; nothing from before a reset may
        come out after it
      - 1 2
+     -
    * - ``qr_random``
      - 14 jobs of 2 to 4 layers, every G, 1 or 2 symbols, 1 to 3 PRBs, SNR of
        0 to 40 dB, 30% input gaps and output backpressure, contexts reused
      - 1 2 3
+     - 1 2
    * - ``qr_identical``
      - two identical channel columns in every group
      - 1 2
+     - 1
    * - ``qr_saturated``
      - every channel and RE component at ±(2^17 − 1), as zero noise variance
        gives after normalization
      - 1 2
+     - 1
    * - ``qr_linear``
      - linear and single-layer jobs between K-best jobs, then a linear job
        with no gaps whose pass-through rate must be one item per cycle
      - 1 2
+     - 1
    * - ``qr_layers``
      - jobs of 2 and 3 layers only
      - 1 2
+     -
    * - ``qr_abort``
      - every other job aborted: its chan stream stops after a random number
        of groups, possibly part-way through a group, and its re stream after a
        random number of REs, each followed by an ABORTED marker
      - 1 2 3 4 5
+     - 1 2
    * - ``qr_dfts``
      - DFT-spread jobs with one channel group per symbol, of 12, 324 and
        3,240 samples and of random sizes among the 53, with a random
@@ -460,50 +509,84 @@ Tests
        30% input gaps and 40% backpressure, then a 4-layer job of 1,200
        samples with no gaps whose rate must be one sample per 2 cycles
      - 1 2 3
+     -
    * - ``qr_dfts_abort``
      - every other DFT-spread job aborted in the middle of a symbol whose
        group has arrived, with later groups and part of a group left for the
        marker to drop
      - 1 2 3 4
+     -
    * - ``qr_throughput``
-     - one 4-layer job at G = 2 with 300 groups, both inputs always valid,
-       the output always ready
+     - one job of the largest layer count at G = 2 with 300 groups, both
+       inputs always valid, the output always ready
+     - 1
      - 1
    * - ``qr_reset``
      - three resets in mid-traffic with every ready and ``qr_disp_valid``
        checked low during reset and until the first edge after it, then new
        jobs on the same contexts
      - 1 2
+     - 1
+   * - ``qr_abort_cut``
+     - jobs whose chan stream stops within a group while their REs run on
+       into that group and past it, with K-best, linear and single-layer
+       jobs, so cut REs are dropped with and without a decomposition
+     - 1 2 3 4
+     - 1 2
+   * - ``qr_gate``
+     - three rounds of 10 jobs of 1 to 4 layers (1 or 2 in the small build),
+       linear and aborted jobs among them, behind a clock gate that the
+       testbench keeps by the rules of ``units/aly_pm.rst``, with PM_IDLE 1
+       in the first round and 2 to 16 after. Both streams pause at the end
+       of 80% of the jobs and at 20% of the group boundaries of whole
+       CP-OFDM jobs, and half of the latter stop after the first 1 to L − 1
+       columns of the next group. Two pauses in five close the gate on the
+       first idle cycle, keep it closed for 1 to 30 cycles and reopen it,
+       feeding only after a cycle with the registered open state high, as
+       for a unit that is not fed. The
+       others leave it to the idle rule, and a valid offered while the gate
+       is closed opens it
+     - 1 2
+     - 1 2
    * - ``kb_random``
      - 240 vectors from random channels through the model's QR, 2 to 4
        layers, random K, mixed modulations per position, SNR of 0 to 40 dB,
        half seeded, 30% gaps and backpressure
      - 1 2 3
+     - 1 2
    * - ``kb_modulation``
-     - 16 four-layer vectors for every modulation at every K
+     - 16 vectors of the build's largest layer count for every modulation
+       at every K, seeded and unseeded in turn; every case must occur
+     - 1 2
      - 1 2
    * - ``kb_corner``
-     - QPSK at K = 16 (levels with fewer children than K), 40 dB vectors
-       whose survivors all share a bit, 256-QAM at 30 dB where one parent
-       gives both survivors of a pair, and full-scale inputs; each case must
-       occur at least once
+     - QPSK at the largest K (levels with fewer children than K), 40 dB
+       vectors whose survivors all share a bit, 256-QAM at 30 dB where one
+       parent gives both survivors of a pair, and full-scale inputs; each
+       case must occur at least once
      - 1 2
+     - 1
    * - ``kb_tie``
      - rotated components exactly on a midpoint between two points, with
        R_ii = 64 and no or integer interference, so residual and distance ties
        are everywhere
      - 1 2
+     - 1
    * - ``kb_mixed``
      - 240 vectors of different K, 1 to 4 layers and modulations back to
        back, with no or few gaps, and ``gate_open`` low on 10% of cycles
      - 1 2 3
+     - 1
    * - ``kb_throughput``
-     - 400 four-layer vectors per K with no gaps and no backpressure
+     - 400 vectors of the largest layer count per K with no gaps and no
+       backpressure
+     - 1
      - 1
    * - ``kb_reset``
      - three resets in mid-traffic with ``kb_coll_valid`` and ``busy`` checked
        low during reset, then a clean run
      - 1 2
+     - 1
    * - ``kb_gated``
      - 80 vectors of 1 to 4 layers, one at a time with gaps of 20 to 200
        cycles, behind a clock gate that the testbench runs by the gate rule
@@ -513,6 +596,24 @@ Tests
        ``busy`` and an open gate while a vector is held, and that the gate
        closed between the vectors
      - 1 2
+     - 1
+
+In ``qr_gate`` the unit sees a clock edge only after a cycle in which its
+gate was open. Every rot item is compared with the model as in the other
+tests, so an item lost, repeated or changed across a close fails the run.
+While the gate is closed, both input readies, ``qr_disp_valid`` and ``busy``
+must be low. In every ``qr_`` test ``busy`` must be high while an RE, a
+complete group or a channel marker of a K-best job is in the unit, and in
+``qr_gate`` also while the first columns of a group are. At a pause between
+groups or jobs ``busy`` must fall within 40 cycles of the last item leaving,
+and over the three rounds the gate must close at least once within a job.
+A pause within a group must therefore keep the gate open.
+
+The small builds cap every job and vector at 2 layers and K at 8. The
+``aly_qr`` testbench then drives random samples on antenna lanes 4 to 7,
+which the unit must ignore, and the model and ``check_qr.py`` work with 4
+antennas. The ``aly_kb`` testbench draws its vectors from channels of 4
+antennas.
 
 Measurements
 ~~~~~~~~~~~~
@@ -532,7 +633,11 @@ specification states.
      - ``qr_throughput``
      - 6 cycles
      - 6.000 cycles, with one rot item every 3.000 cycles
-   * - ``aly_qr`` pass-through items of a linear job
+   * - ``aly_qr`` decomposition interval at G = 2, 2 layers, small build
+     - ``qr_throughput``
+     - 6 cycles
+     - 6.000 cycles, with one rot item every 3.000 cycles
+   * - ``aly_qr`` pass-through items of a linear job, both builds
      - ``qr_linear``
      - 1 cycle
      - 1.000 cycle
@@ -540,6 +645,10 @@ specification states.
      - ``kb_throughput``
      - 2, 4 and 8 cycles
      - 2.000, 4.000 and 8.000 cycles
+   * - ``aly_kb`` 2-layer vectors at K = 4, 8, small build
+     - ``kb_throughput``
+     - 2 and 4 cycles
+     - 2.000 and 4.000 cycles
    * - largest relative error of ``aly_rsqrt`` and ``aly_recip``
      - ``arith_table``, ``arith_random``
      - 2^−13
@@ -557,9 +666,10 @@ specification states.
      - 2^−9
      - 2^−9.72 (2,400 points)
 
-The unit testbenches run the large build's parameters only. ``aly_qr`` runs
-with ``gate_open`` held high, and its tests drive neither INVALID markers nor
-DFT-spread groups.
+``aly_qr`` runs with ``gate_open`` held high in every test except
+``qr_gate``, and no ``qr_`` test drives INVALID markers. The small runs of
+``aly_qr`` drive no DFT-spread jobs, because the small build has no
+DFT-spread path.
 
 aly_idft
 ~~~~~~~~
@@ -1406,6 +1516,12 @@ covers.
      - a read and a write of one register accepted together return the old
        value
      -
+   * - ``reg_write_rules``
+     - full-strobe writes of read-only registers answered OKAY and ignored;
+       partial strobes on read-only and unmapped offsets, IRQ_STATUS, CTRL,
+       COMP_RD and RING_TAIL answered SLVERR, clearing, starting and flagging
+       nothing
+     -
    * - ``job_invalid``
      - every field code of the build, single and combined faults (lowest
        code wins), INVALID records, ERROR_INFO, ring and completion wrap, no
@@ -1469,6 +1585,70 @@ covers.
      - single small jobs with idle gaps so clock gates close and reopen,
        PM_STATUS bits of absent units zero
      - R12
+   * - ``reg_same_cycle_effects``
+     - a read and a write of IRQ_STATUS (W1C), INPUT_CREDIT (adds),
+       RING_TAIL (doorbell) and PM_IDLE accepted in one cycle; the read
+       returns the value before the write
+     -
+   * - ``job_comp_rd``
+     - more than 128 INVALID jobs in batches, so both completion indices
+       wrap; COMP_RD writes of its own value accepted without COMP_ERROR,
+       backward and past COMP_WR refused with it; DONE, ERROR, ERROR_INFO and
+       both interrupt outputs after each batch
+     -
+   * - ``job_field_corners``
+     - valid descriptors at field edges (PRB_LIMIT, 14 symbols, all layers
+       with two codewords at the largest K, LLR_SCALE 0 and 0xFF, one channel
+       group, KBEST 3 or above KBEST_MAX on linear jobs, an unaligned
+       LLR_BASE1 with one codeword) with INVALID jobs between them, one right
+       behind the PRB_LIMIT job, behind one doorbell; STATUS BUSY against its
+       context bits; write order as below
+     -
+   * - ``job_error_mix``
+     - read and write errors in one job (WRITE_ERROR with both flags), an
+       INVALID job among them, error responses to completion records; ERROR
+       and ERROR_INFO from the last record that is not OK, kept through a
+       later clean batch whose record error must not set ERROR
+     -
+   * - ``job_aw_waits_w``
+     - random jobs against a memory that raises AWREADY only while WVALID is
+       high
+     -
+   * - ``job_credit_race``
+     - paced jobs whose symbols arrive after gaps of 300 to 600 cycles, with a
+       zero INPUT_CREDIT write between most credit writes; INPUT_CREDIT must
+       read zero once every record is read, and keep its value through
+       unpaced jobs; no header or channel beat of a paced symbol returned
+       before its first record has credit
+     - C1
+   * - ``job_abort_edge``
+     - ABORT written while the last job's record B response is released on a
+       swept cycle, ABORT written twice in one abort, ABORT written with
+       ENABLE kept and a job queued during the abort; the held record keeps
+       its INVALID status, no job starts during the abort, ABORT_DONE alone
+       raises ``irq_done``
+     - R8
+   * - ``job_start_rate``
+     - 12 INVALID jobs with every record B response held: RING_HEAD, polled
+       from the ENABLE write, never moves faster than one job per 8 cycles,
+       at most 8 jobs start, and the STATUS context bits count them
+     -
+   * - ``job_abort_errors``
+     - aborts taken just after the first read error or LLR write error of
+       multi-symbol jobs; ABORTED records never carry the read-error flag and
+       carry the write-error flag exactly when one of the job's LLR bursts
+       was answered with an error
+     - R8
+   * - ``job_abort_invalid``
+     - an abort taken while an INVALID job is in flight behind a long K-best
+       job; the INVALID job's record must be INVALID with its field code and
+       no flag, and ERROR_INFO must hold that field code
+     - R8
+   * - ``job_ring_reuse``
+     - every ring entry overwritten with random words as soon as RING_HEAD
+       has passed it, while its job runs; the job must follow the descriptor
+       it was copied with
+     -
    * - ``job_linear_fine``
      - linear and seeded jobs of 20 to 40 PRB at LLR_SCALE 4.0 to 15.9, so
        that few LLRs saturate and a one-LSB change in the MMSE weights shows
@@ -1809,6 +1989,366 @@ gate, close on the first idle cycle without waiting for PM_IDLE. The first
 PM_STATUS read after reset therefore ignores the pair's two gate bits, and
 ``pm_gates`` requires them closed in the second read, while the other gates
 must still be open.
+
+Specification coverage
+~~~~~~~~~~~~~~~~~~~~~~
+
+The table maps every rule of ``interface.rst`` that was audited against the
+top-level tests to the tests that check it at the ports. "none" means that
+no top-level test checks the rule, although a unit testbench or a formal
+proof may. Checks made by the memory model or the driver in every job test
+are marked "every job test". A rule whose outcome the testbench cannot
+observe is listed with the reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - section
+     - test
+   * - BUILD fields equal the build parameters, DFTS_EN and K = 16 bits
+     - Builds, Register map
+     - ``reg_id``
+   * - the small build rejects a DFT-spread job as INVALID with code MODE
+     - Builds
+     - ``job_invalid`` (small build)
+   * - ``irq_done`` follows enabled DONE
+     - Ports, Completion and interrupts
+     - ``job_w1c_race``, ``job_comp_rd``, ``job_error_mix``
+   * - ``irq_done`` follows enabled ABORT_DONE
+     - Ports, Completion and interrupts
+     - ``job_abort_edge``
+   * - ``irq_error`` follows enabled RING_ERROR and COMP_ERROR
+     - Ports, Completion and interrupts
+     - ``reg_irq``, ``reg_ring_tail``, ``reg_write_rules``
+   * - ``irq_error`` follows enabled ERROR
+     - Ports, Completion and interrupts
+     - ``job_comp_rd``, ``job_error_mix``
+   * - ``test_en`` forces every clock gate open
+     - Ports
+     - none (``test_en`` is low in every test)
+   * - every output is driven from a flop or a constant
+     - Ports
+     - none (structural, not visible in simulation)
+   * - VALID, READY and interrupt outputs low during reset and until the
+       first edge after the synchronizer releases
+     - Reset
+     - every test (checked on every cycle), ``reg_reset_mid_access``
+   * - the first AXI4-Lite handshake completes no earlier than the third
+       edge after ``rst_n`` rises, and a request presented earlier is served
+     - Reset
+     - ``reg_reset_mid_access`` (accepted on the third to eighth edge),
+       ``job_reset_traffic``, ``job_reset_quiesce``, ``pm_gates``
+   * - reset returns registers, ring, contexts, completion indices, credit
+       and interrupts to their reset state
+     - Reset
+     - ``reg_reset_values``, ``reg_reset_mid_access``, ``job_reset_traffic``,
+       ``job_reset_quiesce``
+   * - no write of traffic in flight at reset reaches memory after it
+     - Reset
+     - ``job_reset_traffic``, ``dfts_reset_traffic``
+   * - reset value of every register
+     - Register map
+     - ``reg_reset_values``
+   * - partial-strobe writes of read-write registers and ring words answer
+       SLVERR and change nothing
+     - Register map
+     - ``reg_bad_access``
+   * - partial-strobe writes of read-only and unmapped offsets, IRQ_STATUS,
+       CTRL and COMP_RD answer SLVERR and change nothing
+     - Register map
+     - ``reg_write_rules``
+   * - unmapped offsets answer SLVERR and read zero
+     - Register map
+     - ``reg_bad_access``
+   * - full-strobe writes of read-only registers answer OKAY and change
+       nothing
+     - Register map
+     - ``reg_write_rules`` (``reg_id`` checks the value only)
+   * - unlisted bits read zero and ignore writes
+     - Register map
+     - ``reg_rw_fields`` (read-write registers), ``reg_reset_values``,
+       ``job_comp_rd`` (ERROR_INFO)
+   * - CTRL.ABORT reads zero
+     - Register map
+     - ``reg_rw_fields``, ``job_abort_edge``
+   * - STATUS.BUSY is set exactly while a context bit is set
+     - Register map
+     - ``job_field_corners``
+   * - STATUS RING_EMPTY and RING_FULL
+     - Register map, Job ring
+     - ``reg_ring_tail``, ``job_invalid``
+   * - COMP_BASE[4:0] read zero
+     - Register map
+     - ``reg_rw_fields``
+   * - INPUT_CREDIT adds the written value and saturates at 2^20 − 1
+     - Register map, Input pacing
+     - ``reg_rw_fields``
+   * - an ENGINE_MODE write of 3 is stored as 2
+     - Register map
+     - ``job_reconfig``
+   * - PM_STATUS gate bits of absent units read zero
+     - Register map
+     - ``job_light_load``, ``pm_gates``
+   * - ring word w of entry e at 0x800 + 32 e + 4 w
+     - Register map
+     - ``reg_ring_window``
+   * - the RING_TAIL acceptance rule and RING_ERROR
+     - Job ring
+     - ``reg_ring_tail`` (head at zero), ``job_invalid`` (head elsewhere, two
+       writes)
+   * - a job starts only while ENABLE is set
+     - Job ring
+     - ``reg_ring_tail``, ``job_field_corners``
+   * - no job starts while an abort is in progress, even with ENABLE set
+     - Job ring, Abort
+     - ``job_abort_edge``
+   * - a job starts only while fewer than 64 completion slots are taken
+     - Job ring, Completion records
+     - ``job_comp_lag``
+   * - at most one job starts every 8 cycles and at most 8 are in flight
+     - Job ring
+     - ``job_start_rate`` (polled, with one cycle of slack per read)
+   * - an entry belongs to software once RING_HEAD has passed it
+     - Job ring
+     - ``job_ring_reuse``
+   * - sequence numbers from zero, one per job taken
+     - Job ring
+     - ``job_invalid``, ``job_comp_rd``, every job test (record word 1)
+   * - sequence numbers wrap at 2^32
+     - Job ring
+     - none (needs 2^32 jobs)
+   * - descriptor fields, memory layouts, LLR order and the codeword split,
+       against the model
+     - Descriptor, Memory formats
+     - ``job_random``, ``job_layers``, ``job_two_codewords``, ``job_corners``,
+       ``dfts_sizes`` and the other job tests
+   * - header reserved bytes are ignored, CH_STRIDE 0 reuses one block
+     - Memory formats
+     - ``job_random`` and the other job tests
+   * - on a linear or one-layer job KBEST (also 3 or above KBEST_MAX) and SEED
+       are ignored
+     - Descriptor, Descriptor validation
+     - ``job_field_corners``
+   * - MOD1 and LLR_BASE1 (also unaligned) are ignored with TWO_CW clear
+     - Descriptor, Descriptor validation
+     - ``job_random`` (aligned), ``job_field_corners`` (unaligned)
+   * - PRB at PRB_LIMIT, SYMBOLS 14, LLR_SCALE 0 and 0xFF accepted and run
+     - Descriptor
+     - ``job_field_corners``
+   * - every field code, the lowest failing code reported
+     - Descriptor validation
+     - ``job_invalid``
+   * - DFTS_LOAD accepts LAYERS · M = 4,800 and DFTS_SIZE accepts M = 3,240
+     - Descriptor validation
+     - ``dfts_lte_two_codewords``, ``dfts_nr_256qam``
+   * - an INVALID job takes a context and a slot, writes no LLR and
+       completes in job order
+     - Descriptor validation
+     - ``job_invalid``, ``job_comp_lag``, ``job_field_corners`` (behind
+       valid jobs)
+   * - every LLR byte written once, no strobe outside the streams and records
+     - LLR streams
+     - every job test (memory model)
+   * - LLR bytes written in stream order
+     - LLR streams
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
+   * - one record per job at COMP_BASE + 32 · (n mod 64), in job order
+     - Completion records
+     - every job test (driver), ``job_comp_rd`` (wrap)
+   * - record fields against the model
+     - Completion records
+     - every job test
+   * - WRITE_ERROR over READ_ERROR, with both flags
+     - Completion records
+     - ``job_error_mix``
+   * - ABORTED over READ_ERROR and WRITE_ERROR, with the write-error flag
+       and without the read-error flag
+     - Completion records
+     - ``job_abort_errors``, ``job_abort``
+   * - an INVALID job in flight at an abort completes as INVALID with its
+       field code
+     - Abort
+     - ``job_abort_invalid``
+   * - a record is issued only after the B responses of its job's LLR writes
+     - Completion records, AXI4 memory port
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
+   * - COMP_WR advances only after the record's B response
+     - Completion records
+     - every job test (driver)
+   * - DONE is set only after the record's B response
+     - Completion records
+     - ``job_w1c_race`` and the tests that watch ``irq_done`` (``job_random``,
+       ``job_invalid``, ``job_comp_lag``, ``job_field_corners`` and others)
+   * - COMP_RD writes past COMP_WR are refused with COMP_ERROR
+     - Completion records
+     - ``reg_comp_rd``, ``job_comp_lag``, ``job_comp_rd``
+   * - backward COMP_RD writes are refused, and a write of the current value
+       is accepted without COMP_ERROR
+     - Completion records
+     - ``job_comp_rd``
+   * - a paced job reads no RE beat before all its records have credit
+     - Input pacing
+     - ``job_paced``, ``job_paced_credit``, ``job_credit_race``
+   * - one credit taken per paced record, none by unpaced jobs
+     - Input pacing
+     - ``job_credit_race``
+   * - a paced symbol's header and channel block are read only once its
+       first record has credit
+     - Input pacing
+     - ``job_credit_race``
+   * - credit cleared when an abort completes
+     - Input pacing, Abort
+     - ``job_abort``, ``pm_load``
+   * - an INPUT_CREDIT write in the cycle an abort completes sets the credit
+     - Input pacing
+     - none
+   * - a zero or tiny noise variance is replaced by NOISE_FLOOR
+     - Noise floor
+     - ``job_corners``, ``job_random``
+   * - W1C per bit, and a set in the cycle of a clear wins
+     - Completion and interrupts, Requests that meet
+     - ``reg_irq``; ``job_w1c_race`` (DONE only)
+   * - enabling a bit already set raises its interrupt
+     - Completion and interrupts
+     - ``reg_irq``
+   * - DONE on every acknowledged record whatever its status
+     - Completion and interrupts
+     - ``job_w1c_race``, ``job_comp_rd``, ``job_error_mix``
+   * - ERROR and ERROR_INFO from the last record that is not OK
+     - Completion and interrupts, Register map
+     - ``job_invalid``, ``job_comp_rd`` (INVALID), ``job_error_mix`` (every
+       status but ABORTED)
+   * - ERROR_INFO holds the field code of an INVALID job, also after an abort
+     - Register map, Abort
+     - ``job_abort_invalid``
+   * - RING_ERROR and COMP_ERROR set by refused writes
+     - Completion and interrupts
+     - ``reg_ring_tail``, ``reg_comp_rd``, ``reg_irq``, ``job_comp_rd``
+   * - a read error zeroes the beat, the job runs to its end, READ_ERROR
+     - Errors
+     - ``job_read_error``, ``job_error_mix``
+   * - a write error gives WRITE_ERROR without a retry
+     - Errors
+     - ``job_write_error``, ``job_error_mix``
+   * - an error response to a record write is not reported
+     - Errors
+     - ``job_error_mix``
+   * - queued jobs dropped without a sequence number, record or write
+     - Abort
+     - ``job_abort``, ``job_abort_dfts``, ``dfts_abort``
+   * - jobs in flight end ABORTED with a prefix given by the byte counts
+     - Abort
+     - ``job_abort``, ``job_abort_busy``, ``dfts_abort_busy``
+   * - ABORTING clears and ABORT_DONE is set once every context is free
+     - Abort
+     - ``job_abort``, ``reg_rw_fields``, ``job_abort_edge``
+   * - jobs queued during an abort start after it if ENABLE is set
+     - Abort
+     - ``job_abort_edge`` (ENABLE kept), ``job_abort`` (ENABLE written again)
+   * - an ABORT write during an abort is ignored
+     - Abort
+     - ``job_abort_edge``
+   * - a read and a write of one register in one cycle, read gives the old
+       value
+     - Requests that meet
+     - ``reg_same_cycle`` (NOISE_FLOOR), ``reg_same_cycle_effects``
+       (IRQ_STATUS, INPUT_CREDIT, RING_TAIL, PM_IDLE)
+   * - a RING_TAIL write before the ABORT write is dropped, one after it kept
+     - Requests that meet
+     - ``job_abort``
+   * - a ring write to an entry between head and tail
+     - Requests that meet
+     - none (the outcome is undefined)
+   * - an INPUT_CREDIT write in the cycle credit is taken, both count
+     - Requests that meet
+     - ``job_credit_race`` (the meeting cycle is not observed, a lost update
+       shows in the final credit)
+   * - a COMP_RD write in the cycle a start is checked
+     - Requests that meet
+     - none
+   * - the last job completes in the cycle ABORT is written, no ABORTED
+       record
+     - Requests that meet
+     - ``job_abort_edge`` (release swept over nine cycles, the meeting cycle
+       is not observed)
+   * - burst ID, type, size, length, 4 KB rule, AxLOCK, AxPROT, AxQOS, AxCACHE
+       and alignment
+     - AXI4 memory port
+     - every job test (memory model)
+   * - at most 16 read and 16 write bursts outstanding
+     - AXI4 memory port
+     - every job test (memory model)
+   * - RREADY and BREADY high while a burst is outstanding
+     - AXI4 memory port
+     - every job test (memory model)
+   * - W beats presented without waiting for AWREADY
+     - AXI4 memory port
+     - ``job_aw_waits_w``
+   * - no WVALID before its AW, WLAST on the last beat
+     - AXI4 memory port
+     - every job test (memory model)
+   * - within a job, RE reads and header and channel reads each in symbol
+       order, a symbol's header before its channel block
+     - AXI4 memory port
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
+   * - channel reads take priority over RE reads when both have staging
+       space
+     - AXI4 memory port
+     - none (staging space is not visible at the port)
+   * - LLR writes issued in job order
+     - AXI4 memory port
+     - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
+       ``job_credit_race``
+   * - gates open on work and close after PM_IDLE with GATE_EN set
+     - Power management
+     - ``pm_gates``, ``job_light_load``, ``job_paced_credit``
+   * - a PM_IDLE of 0 behaves as 1
+     - Power management
+     - ``pm_gates`` (gates close with 0, the exact count is not checked)
+   * - with GATE_EN clear every gate of a unit that may be fed stays open
+     - Power management
+     - ``pm_gates``, ``job_reconfig``, ``pm_quiesce``
+   * - engine count per ENGINE_MODE
+     - Engine count
+     - ``job_reconfig``, ``pm_quiesce``, ``pm_load``
+   * - the load sum and the LOAD_HIGH thresholds, also LOW above HIGH
+     - Engine count
+     - ``pm_load``
+   * - LOAD_HIGH on the 7th, 5th and 2nd edge after a start, an RE and a
+       credit change
+     - Engine count
+     - none (``pm_load`` checks 12 cycles after a change)
+   * - quiesce and reopen steps, QUIESCE and the 2-cycle bound
+     - Quiesce
+     - ``pm_quiesce``
+   * - a change requested during a quiesce or reopen waits for it
+     - Quiesce
+     - ``job_reconfig`` (final engine count only)
+   * - DFTS_ON while a context holds a valid DFT-spread job
+     - Quiesce
+     - ``dfts_abort_busy``, ``dfts_reset_quiesce``
+   * - DFTS_ON reads zero in a build without the DFT-spread path
+     - Quiesce
+     - ``pm_gates`` (small build, after reset only)
+   * - operand registers of absent layers, antennas and levels do not load
+     - Operand isolation
+     - none at the top level (``perf_target4`` reports the enable activity)
+
+Every new check of ``tb_spec_tests.cpp`` was shown to fail by a mutant of
+the testbench, built from a copy of ``dv`` and run once on the large build
+with seed 1. Each mutant inverts or shifts one expectation, for example a
+read-only write expected to answer SLVERR, a COMP_RD write of its own value
+expected to be refused, a record error expected to set ERROR, a record
+expected before its LLR B responses, RE reads expected in falling symbol
+order, or a paced header expected only once its whole symbol has credit.
+Every mutant made its test fail at the mutated check. For
+``job_aw_waits_w`` the mutant is a memory that never raises AWREADY, and the
+test fails at its cycle limit, which shows that a write port waiting for
+AWREADY before WVALID is reported and does not hang the regression.
 
 Reference model
 ---------------
@@ -3025,8 +3565,8 @@ of 120 minutes.
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
-M04, M09, M10, M18 and M20 survived the tests first named in their rows.
-Each except M04 now has a test aimed at it or an equivalence proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
+M04, M09, M10, M18, M20 and M32 survived the tests first named in their
+rows. Each except M04 now has a test aimed at it or an equivalence proof. The results below were obtained with ``scripts/mutant_one.sh`` on a
 copy of the repository whose table row names the new test, with
 ``dv/tb/run_unit_tests.sh`` for the unit test and with
 ``dv/mutants/proofs/prove.sh`` for the proofs.
@@ -3079,12 +3619,15 @@ copy of the repository whose table row names the new test, with
        this test, because a lone vector in any level kept the engine's
        ``busy`` high through its other terms
    * - M32
-     - ``unit white_reset 1``
-     - survived: the mutant changes the reset value of ``fill_q``, the slot
-       that the solver of ``aly_white`` fills. ``fill_q`` is loaded on every
-       solver start and read only when the solver finishes, which it does
-       only for a symbol it started, so the reset value is never read. The
-       mutant looks equivalent, but no proof has been run
+     - ``unit white_reset 1``, ``dv/mutants/proofs/prove.sh M32``
+     - proved equivalent. The mutant changes the reset value of ``fill_q``, the
+       slot that the solver of ``aly_white`` fills, and survived
+       ``white_reset``. The proof compares ``slot_load`` from reset and
+       leaves ``solve_start``, ``tail_q`` and ``solve_done`` free, under
+       the assumption that the solver finishes only after a start since
+       reset (``a_done_after_start``), which is proved on its own. The same
+       miter from any state fails. The proof took 52 to 68 s in all on a
+       loaded machine and under 190 MB (``time`` of ``prove.sh M32``)
 
 A reset value cannot be proved with eqy alone, because eqy proves each
 partition from any state, where the two flags differ. ``prove.sh`` therefore
@@ -3099,7 +3642,9 @@ the first step and lets every other input run free
 (``dv/mutants/proofs/reset_miter.py``, SymbiYosys with abc pdr, an unbounded
 proof). As a control, the same miter started from any state must fail. The
 configuration of each proof (top module, its other sources, the unmatched
-flops) is in ``dv/mutants/proofs/<id>.conf``.
+flops) is in ``dv/mutants/proofs/<id>.conf``. The wrapper that drives the miter and
+the SymbiYosys configuration are shared with ``scope_miter.py``, below,
+through ``dv/mutants/proofs/miter_common.py``.
 
 M15 changes a comparison in the function that fills the constant table of
 ``aly_lin``, and both sides give the same table. eqy would split
@@ -3113,13 +3658,38 @@ seconds.
 A mutant whose module differs from reset on its own, as M04 does, can only
 be equivalent at the scope of a parent. Its configuration then names the
 parent (``scope``), the outputs to compare, the parent's input assumptions
-and the wires to leave free. ``prove.sh`` skips eqy, builds the miter of
+and the wires to leave free. It can also add wrapper registers that an
+assumption reads (``aux``) and name a flop whose only reader must be the
+compared wire (``reader``). ``prove.sh`` skips eqy, builds the miter of
 the parent and its mutated copy with ``scope_miter.py`` and proves it from
 reset with abc pdr, and the same miter from any state must fail. A free
 wire is an input shared by both copies, so the proof covers every value it
 can take. Check that the cut reaches every reader in both copies, because a
 wire that Yosys merged with another name can keep its old driver in one
 copy.
+
+``fill_q`` of M32 has one reader, ``slot_load``, the load enable of the two
+slots, so M32 is proved at ``aly_white`` on ``slot_load`` alone. A miter of
+the whole unit with the solver in place ran 20 minutes of abc pdr without a
+result, because pdr had to show that the two copies of the solver and
+stream control stay in step. The configuration therefore cuts the three
+wires that ``fill_q`` and ``slot_load`` read, which leaves the two copies of
+``fill_q`` and ``slot_load`` in the miter. Without a constraint the free
+``solve_done`` could rise before the first start, so the wrapper keeps a
+register of starts since reset (``aux`` in the configuration) and assumes
+that ``solve_done`` is high only after one. ``aly_white_checker`` asserts
+the same rule in every simulation of ``aly_white`` (``a_done_after_start``),
+and it held in the 18 unit runs of ``aly_white`` and in the top-level
+runs ``dfts_sizes`` (seeds 1 to 3) and ``job_dfts`` (seeds 1 and 2) of the
+large build. ``prove.sh`` also proves the rule on ``aly_white_solve`` with
+every input free, from reset with abc pdr (``lemma`` in the configuration,
+``dv/mutants/proofs/m32_lemma.sby``). The same run with ``done`` asserted
+never to rise fails, so the solver does finish in that proof. Before the miter is built, ``scope_miter.py`` checks that
+``slot_load`` is the only reader of ``fill_q`` (``reader`` in the
+configuration). It follows every path from ``fill_q`` through the netlist
+that Yosys elaborates from the unmutated RTL and fails if one reaches a flop
+other than ``fill_q`` itself, a memory or an output before ``slot_load``.
+The same check with ``tail_q`` in place of ``fill_q`` fails, as it must.
 
 The SAT strategy cut the proof of M10 from 13 minutes to under 2. The
 figures are from ``time dv/mutants/proofs/prove.sh M10`` and the summary

@@ -301,8 +301,29 @@ first cycle of an RE and the upper half in the second, which is why items
 are taken at most every other cycle.
 
 The column, result and ginv FIFOs are ``aly_fifo_ram`` instances, so their
-storage sits in ``aly_ram_1r1w`` and maps to register-file macros (10 ×
-1,155, 13 × 2,207 and 13 × 444 bits in the large build). The head entry is held in the RAM's
+storage sits in ``aly_ram_1r1w``. Their RAM words hold only the layer and
+antenna lanes of the build. The unit packs these lanes before the RAM and
+unpacks them after it, with zeros in the other lanes. A RAM of more than
+4,096 bits maps to register-file macros and a smaller one is built from
+flops, as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - large build, depth × width
+     - small build, depth × width
+   * - column
+     - 10 × 1,155, 26 macros
+     - 6 × 291, flops
+   * - result
+     - 13 × 2,207, 48 macros
+     - 9 × 619, 14 macros
+   * - ginv (``DFTS_EN``)
+     - 13 × 444, 10 macros
+     - not built
+
+The head entry is held in the RAM's
 output register and stays counted until it is popped. A pop that leaves
 another entry reads it in the same cycle, so a full FIFO still delivers one
 entry per cycle, but an entry written into an empty FIFO reaches the head
@@ -455,12 +476,19 @@ products and sums, and equalizer products of the RE path, and the terms and
 entries of the group inverse. The group result carries the layer count for
 this, and the outputs of absent layers are driven as zero.
 
-The Cholesky steps of absent layers must see the identity, because a step
-needs a defined pivot. The Gram stage writes the identity into the column
-of an absent layer only when the previous group left data in it, so a run
-of groups with the same layer count loads no absent column. The steps
-themselves still load the constant values of absent layers with every
-group.
+The Gram stage captures only the columns of the group's layers into the
+first step, and it passes the layer count along with the matrix. Each
+Cholesky step keeps the count of its group beside the step tokens and
+hands it to the next step with the state. No step reads an entry of an
+absent column, so the absent columns need no identity and keep their old
+values. In a step whose pivot is at or beyond the layer count the root is
+not started, and only the carried columns of the inverse factor of the
+present layers load. The phases of such a step run from their own tokens,
+so its latency does not change. In a step with a present pivot, the
+source values, scale products, row entries, Schur and inverse products,
+carried entries and output entries of absent columns keep their values.
+The source shift register passes only the values of present columns, and
+a lane whose op has an absent column skips its slot.
 
 Timing
 ------
@@ -484,9 +512,21 @@ written, the reservations, the pairing of RE and
 channel markers, the routing of every eq item to exactly one output, and
 that the mode, header and ginv FIFOs stay in step with the group results.
 The isolation rules above are asserted on every edge on which a stage loads
-an item whose group lacks the lane. Except for the Cholesky input, whose
-load enable is checked, these checks compare register values, so a load
-that writes an unchanged value passes them.
+an item whose group lacks the lane. The checks of the Gram stage's
+Cholesky input and of the Cholesky steps assert the load enables
+themselves. The other checks compare register values, so a load that
+writes an unchanged value passes them.
+
+The step checker takes the layer count of each group at the step's start
+and follows the group through the schedule. An enable of a row entry, of
+the inverse column, of a carried entry or of an output entry must be low
+for a column that no group in the matching phases has. The source, scale
+product and lane registers are shared by the columns, so the checker
+counts their loads over the slots of each group and compares the count
+with the number of loads of the group's present values and ops. A step
+with L layers, pivot k < L and t = L − 1 − k trailing columns makes
+t² + t + 2kt lane loads and 2(L − 1) scale products, and a step with
+k ≥ L makes none and does not start its root.
 
 .. list-table::
    :header-rows: 1
@@ -495,6 +535,8 @@ that writes an unchanged value passes them.
      - checker
    * - Gram column buffer and products per absent antenna, load enable of each absent column of the Cholesky input
      - ``aly_mmse_gram_checker``
+   * - load enables of the root, row entries, inverse column, carried and output entries per absent column, and load counts of the source, scale product and lane registers of every Cholesky step
+     - ``aly_mmse_step_checker``
    * - squares, diagonal terms, diagonal, bias, inverse factor, weight products and weights per absent layer, weights per absent antenna
      - ``aly_mmse_finish_checker``
    * - RE samples per absent antenna, weights, projection products, partial sums, projections and equalizer products per absent layer
@@ -554,14 +596,14 @@ Flop and RAM bits
      - flop bits
      - register-file macros
    * - large, ``DFTS_EN`` set
-     - 62,550
+     - 40,424
      - 84
    * - large, ``DFTS_EN`` clear
-     - 60,376
+     - 38,184
      - 74
    * - small
-     - 27,659
-     - 74
+     - 18,378
+     - 14
 
 The figures are measured with aly_mmse as top, from the repository root,
 with the parameters of each row passed as ``-G`` options to ``read_slang``.
@@ -574,14 +616,16 @@ flop cells and counts the macros::
      grep -E '^rtl/qr/aly_(rsqrt|recip)' rtl/large.f;
      grep '^rtl/mmse/' rtl/large.f | grep -v _pkg) > build/mmse.f
     L=$FLOW_HOME/platforms/asap7/lib/NLDM
-    yosys -q -p "read_liberty -lib $L/fakeregfile_32x46.lib $L/fakeregfile_64x64.lib
-      $L/fakeregfile_128x64.lib $L/fakeram7_256x32.lib;
-      read_slang -DALY_ASAP7 --no-implicit-memories -f build/mmse.f --top aly_mmse
-      -G NUM_LAYERS=4 -G NUM_ANTENNAS=8 -G DFTS_EN=1;
+    LIBS="$L/fakeregfile_32x46.lib $L/fakeregfile_64x64.lib $L/fakeregfile_128x64.lib $L/fakeram7_256x32.lib"
+    yosys -q -p "read_liberty -lib $LIBS;
+      read_slang -DALY_ASAP7 --no-implicit-memories -f build/mmse.f --top aly_mmse -G NUM_LAYERS=4 -G NUM_ANTENNAS=8 -G DFTS_EN=1;
       proc; opt_clean; wreduce; tee -o build/mmse_stat.txt stat -width"
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/mmse_stat.txt
 
-The macros are 32 × 46 register files. The result FIFO takes 48 of them,
-the column FIFO 26 and the ginv FIFO 10, so most of each tile's 32 words are
-unused at these depths.
+The census of ``scripts/synth.sh`` also runs ``opt -fast`` before it
+counts, so its figures in ``implementation.rst`` are lower. Yosys splits
+the ``-p`` script at line ends, so each command must stay on one line.
+
+The macros are 32 × 46 register files, and no FIFO uses more than 13 of a
+tile's 32 words.

@@ -103,7 +103,8 @@ other DFT-spread job is linear here, and it gets no factorization.
 
 The group input holds, per symbol, the symbol's N = M/G groups in order,
 the first with ``symbol_first`` and the last with ``symbol_last``, and the
-job ends with its marker. The sample input is the output of ``aly_idft``
+job ends with its marker. The checker asserts that a group without
+``symbol_first`` arrives only inside a symbol (``a_group_open``). The sample input is the output of ``aly_idft``
 (``units/aly_idft.rst``). Symbols arrive on both inputs in the same order.
 
 The outputs carry the following, in job and symbol order.
@@ -274,7 +275,54 @@ The accumulator, the solver registers and the slots load only on the
 cycles that change them, and only for layers below the job's layer count.
 The apply stage loads its multiplier operands only for whitening jobs and
 the scaling registers only for layers below the layer count. Markers move
-only header registers.
+only header registers. At the start of a whitening solve the solver clears
+V in the lanes below the layer count only.
+
+Every per-layer register has a named load enable, one bit per layer lane or
+per off-diagonal entry (row, col), which belongs to layer col. The checker
+asserts that no enable is high for a lane at or above the layer count of
+the job whose item the register takes. It reads that layer count from
+``cfg_all_job`` by the context of the item, and times the apply stages from
+the sample input, so the checks do not reuse the lane gates of the RTL. The
+unit has no per-antenna or tree-level registers. The output FIFOs store
+whole items, whose lanes of absent layers are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - load enable
+     - assertion
+   * - group sums, diagonal and off-diagonal
+     - ``acc_diag_load``, ``acc_off_load``
+     - ``a_absent_group_diag``, ``a_absent_group_off``
+   * - slot bias and gain, V diagonal, V off-diagonal
+     - ``slot_lane_load``, ``slot_diag_load``, ``slot_off_load``
+     - ``a_absent_slot_lane``, ``a_absent_slot_diag``, ``a_absent_slot_off``
+   * - solver D, S and V, diagonal and off-diagonal
+     - ``d_diag_load``, ``s_diag_load``, ``v_diag_load``, ``d_off_load``,
+       ``s_off_load``, ``v_off_load``
+     - ``a_absent_d_diag``, ``a_absent_s_diag``, ``a_absent_v_diag``,
+       ``a_absent_d_off``, ``a_absent_s_off``, ``a_absent_v_off``
+   * - solver bias and gain, channel column
+     - ``gain_load``, ``column_load``
+     - ``a_absent_gain``, ``a_absent_column``
+   * - apply stages 0 to 2 (sample, product, scaled sample)
+     - ``z_load``, ``product_load``, ``scaled_load``
+     - ``a_absent_z``, ``a_absent_product``, ``a_absent_scaled``
+   * - apply whitening (high and low products, row sum, whitened sample)
+     - ``high_load``, ``low_load``, ``sum_load``, ``white_load``
+     - ``a_absent_high``, ``a_absent_low``, ``a_absent_sum``,
+       ``a_absent_white``
+   * - apply linear estimate, stages 3 to 6
+     - ``eq_s3_load`` to ``eq_s6_load``
+     - ``a_absent_eq_s3`` to ``a_absent_eq_s6``
+
+Each of these assertions was seen to fire. In a local copy of the RTL, a
+run-time switch forced each enable high in every lane whenever it was high
+in one, and ``white_layers`` seed 1 then stopped on the assertion of that
+enable. The V clear as it was before, over every lane, fired
+``a_absent_v_diag`` in the same way.
 
 Timing
 ------
@@ -330,3 +378,13 @@ Reset
 Reset empties the accumulator, the slots, the solver and the output FIFOs.
 Both input readies and every output valid are low while ``rst_n`` is low,
 and the readies stay low until the first clock edge after its release.
+
+The slot that the solver fills (``fill_q``) is loaded on every solver start
+and read only by ``slot_load`` when the solver finishes, so its reset value
+is never used. The checker asserts that the solver finishes only after a
+start since reset (``a_done_after_start``). The equivalence proof of
+mutant M32 in ``verification.rst`` assumes this rule and proves it on
+``aly_white_solve``. In the local copy
+described under "Power", ``a_done_after_start`` fired when ``done`` was
+forced high in the idle state, and ``a_group_open`` fired when the symbol
+in progress was forgotten after every group.

@@ -20,6 +20,9 @@ scope=""
 compare=""
 keep=""
 cut=""
+aux=""
+reader=""
+lemma=""
 assume=""
 . "$config"
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
@@ -73,7 +76,7 @@ fi
 # miter from any state must fail, or the proof is not shown to need reset.
 if [ -n "$scope" ]; then
   SOURCES="$sources" GOLD_FILE="$root/$file" MUTANT="$mutant" SCOPE="$scope" \
-    COMPARE="$compare" KEEP="$keep" CUT="$cut" ASSUME="$assume" python3 - > "$work/scope.json" <<'PY'
+    COMPARE="$compare" KEEP="$keep" CUT="$cut" AUX="$aux" READER="$reader" ASSUME="$assume" python3 - > "$work/scope.json" <<'PY'
 import json, os
 gold = os.environ["SOURCES"].split()
 gate = [os.environ["MUTANT"] if s == os.environ["GOLD_FILE"] else s for s in gold]
@@ -81,6 +84,8 @@ print(json.dumps({
     "scope": os.environ["SCOPE"], "gold": gold, "gate": gate,
     "compare": os.environ["COMPARE"].split(), "keep": os.environ["KEEP"].split(),
     "cut": os.environ["CUT"].split(),
+    "reader": os.environ["READER"].split(),
+    "aux": [line for line in os.environ["AUX"].split("\n") if line.strip()],
     "assume": [line for line in os.environ["ASSUME"].split("\n") if line.strip()],
 }, indent=1))
 PY
@@ -94,6 +99,15 @@ PY
     fail "control miter from any state did not fail, so the reset proof is not shown to matter"
   fi
   echo "mutant $id: control miter from any state fails as expected"
+
+  # An assumption of the miter may be proved on its own, on the unit that
+  # drives the cut wires.
+  if [ -n "$lemma" ]; then
+    sby -f -d "$work/lemma" "$lemma" > "$work/lemma.log" 2>&1
+    status=$(cat "$work/lemma/status" 2>/dev/null | cut -d' ' -f1)
+    [ "$status" = PASS ] || fail "assumption not proved by $lemma, see $work/lemma.log"
+    echo "mutant $id: assumption proved by $lemma"
+  fi
   echo "PASS mutant $id: proved equivalent ($compare of $scope from reset)"
   echo "1 passed, 0 failed"
   exit 0
