@@ -3399,7 +3399,9 @@ every run that ``make test`` makes: 120 top-level runs of the large build,
 this branch with ``dv/tb/top/build.sh``, ``dv/tb/top/run_tests.sh`` and
 ``dv/tb/run_unit_tests.sh`` run one suite at a time with ``ALY_COVERAGE=1``
 and ``ALY_BUILD_JOBS=2``, and the suites merged as ``scripts/run_tests.sh``
-merges them.
+merges them. They were measured before the latest changes to
+``aly_mmse_step``, ``aly_white`` and the unit tests of both builds, so run
+``make coverage`` for the current figures.
 
 .. list-table::
    :header-rows: 1
