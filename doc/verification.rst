@@ -3150,8 +3150,8 @@ over, and is the least well conditioned.
 The figures hold for the bit-true model. The top-level testbench holds the
 RTL of the large build to that model byte for byte in both modes.
 
-Coverage
---------
+Code coverage
+-------------
 
 The testbench builds of ``make test`` count coverage, and ``make coverage``
 reports it. Verilator instruments every basic block of the RTL
