@@ -9,6 +9,18 @@ cd "$root"
 passed=0
 failed=0
 
+# ALY_COVERAGE=1 counts lines, branches and cover points of every build. The
+# cold code that registers the points is left unoptimized, as in
+# dv/tb/top/build.sh, and the rest is compiled at -O2 as without coverage.
+coverage=""
+optimize="-O2"
+if [ "${ALY_COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2"
+  optimize=""
+  mkdir -p "$out/coverage"
+  rm -f "$out/coverage"/*.dat
+fi
+
 # fixed seeds of every unit test
 tests="
 arith arith_table   1 2
@@ -122,10 +134,10 @@ build() {
   done
   # remove the old binary, so a failed build cannot run stale tests
   rm -f "$out/$name/Vtb_$name"
-  verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT \
+  verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT $coverage \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -f "$list" "dv/tb/$bench/tb_${bench}_top.sv" --top-module "tb_${bench}_top" \
-    -CFLAGS "-O2 -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
+    -CFLAGS "$optimize -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
     --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
   status=$?
   if [ $status -ne 0 ]; then
@@ -146,11 +158,13 @@ run_one() {
   dump=$out/logs/$run.dump
   binary=$out/$name/Vtb_$name
   mkdir -p "$out/logs"
+  data=""
+  [ -z "$coverage" ] || data="+coverage=$out/coverage/$run.dat"
   if [ ! -x "$binary" ]; then
     echo "testbench binary $binary not built" > "$log"
     status=1
   else
-    timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" \
+    timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" $data \
       +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     status=$?
     if [ $status -eq 0 ] && [ "${name%_small}" = qr ]; then
@@ -162,6 +176,7 @@ run_one() {
       status=$?
     fi
   fi
+  [ $status -eq 0 ] || rm -f "$out/coverage/$run.dat"
   grep "RESULT" "$log" | sed "s/^/  $test $seed: /"
   if [ $status -eq 0 ]; then
     passed=$((passed + 1))
