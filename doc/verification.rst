@@ -286,7 +286,7 @@ feeds one engine and the other stays gated. All four runs pass.
      - 3.8%
      - 40%
    * - ``aly_qr``
-     - 42,035
+     - 42,164
      - 8.9%
      - 2.2%
      - 1.0%

@@ -364,13 +364,16 @@ does not take (595 bits in the large build).
      - large build
      - small build
    * - FLOP_BITS of the activity counters
-     - 42,035
-     - 17,586
+     - 42,164
+     - 17,715
    * - Yosys, RAM macros as black boxes
-     - 42,035
-     - 17,586
+     - 42,164
+     - 17,715
 
-The two agree in every block. You can repeat the Yosys count from the
+The large build's FLOP_BITS is the figure that ``perf_target4`` reports.
+The small build runs no activity measurement, so its FLOP_BITS is computed
+from the counters' WIDTH and COPIES parameters, which add one bit for the
+partial-group flag exactly as in the large build. You can repeat the Yosys count from the
 repository root with the command of ``units/aly_kb.rst`` and ``aly_qr`` as
 top (add ``-G NUM_LAYERS=2 -G NUM_ANTENNAS=4`` to ``read_slang`` for the
 small build)::
@@ -396,7 +399,7 @@ entries up to 4 and 8, which adds 773 bits that are never written.
 
 In perf_target4 the enables of aly_qr were high on 8.9% of flop cycles at
 one-third load in the CP-OFDM run at G = 2 (seed 0) and on 1.0% in the
-DFT-spread runs (seeds 2 and 3), against 42,035 flop bits.
+DFT-spread runs (seeds 2 and 3), against 42,164 flop bits.
 
 Shared arithmetic blocks
 ------------------------
