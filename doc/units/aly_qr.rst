@@ -371,9 +371,10 @@ does not take (595 bits in the large build).
      - 17,715
 
 The large build's FLOP_BITS is the figure that ``perf_target4`` reports.
-The small build runs no activity measurement, so its FLOP_BITS is computed
-from the counters' WIDTH and COPIES parameters, which add one bit for the
-partial-group flag exactly as in the large build. You can repeat the Yosys count from the
+The small build runs no activity measurement. Its FLOP_BITS is the
+17,586 bits last reported for it plus the 129 bits that the abort-cut
+counters and the partial-group flag add in either build, and it equals the
+Yosys count. You can repeat the Yosys count from the
 repository root with the command of ``units/aly_kb.rst`` and ``aly_qr`` as
 top (add ``-G NUM_LAYERS=2 -G NUM_ANTENNAS=4`` to ``read_slang`` for the
 small build)::
