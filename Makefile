@@ -13,7 +13,7 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test formal synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -37,6 +37,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # self-checking tests
 test:
 	scripts/run_tests.sh $(BUILD)/test
+
+# SymbiYosys proofs of the dv/formal folders, or of those named in PROOFS
+formal:
+	scripts/formal.py $(BUILD)/formal $(PROOFS)
 
 # full-size synthesis and slow-corner timing of every unit, outside CI
 synth:
