@@ -2778,3 +2778,176 @@ lines of ``build/proofs/M10/eqy.log``, both on one core.
    * - eqy with SAT first, then SymbiYosys
      - 93 s in eqy, 99 s in all
      - 96 s in eqy, 105 s in all
+
+Formal proofs
+-------------
+
+SymbiYosys proves, at small sizes, the properties that simulation misses
+most easily: write order, the top-two selection of the K-best tree and the
+quiesce bound. Each harness lives in its own folder under ``dv/formal``
+with one ``.sby`` file. Through ``read_slang`` Yosys takes only a clocked
+``assert property`` of one expression, so every property is written as
+``!a || b`` there and again as concurrent SVA in the unit's bound checker,
+which every Verilator test runs.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs ``scripts/formal.py``, which starts every folder under
+``dv/formal`` that holds a ``.sby`` file, with that file's default tasks,
+one proof per core (``ALY_BUILD_JOBS`` sets the count). Every process of a
+proof runs under ``ulimit -v`` of 4 GB and the proof is stopped after 300
+seconds. The target fails when any proof fails, ends undecided, times out
+or crashes, and the proof's log is left in ``build/formal/<folder>``. To
+run some of the folders only, name them, as in ``make formal
+PROOFS="wr_order kb_merge"``. CI runs ``make formal`` after ``make test``.
+
+A folder that must not run in CI holds a file named ``OUTSIDE_CI`` whose
+text gives the reason. The runner prints that reason and skips the folder.
+The proof of the seed rule in ``dv/formal/kb_seed`` is run by the same
+target and is described in ``units/aly_kb.rst``.
+
+Proofs in CI
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - harness and task
+     - sizes
+     - engine
+     - unbounded or depth
+     - run time
+     - checker assertion
+   * - every LLR byte is written once, after it entered, with its own value, and never after the byte that follows it
+     - ``wr_order``, ``writes``
+     - ``aly_wr``, 2 layers, real widths
+     - smtbmc yices
+     - depth 11
+     - 128 s
+     - ``a_stream_order``, ``a_stream_entered`` in ``aly_wr_checker``
+   * - the job's done pulse, and the unit going idle after its marker, find every byte written
+     - ``wr_order``, ``complete``
+     - as above
+     - smtbmc yices
+     - depth 18
+     - 286 s
+     - ``a_stream_complete``
+   * - the checks above are reached within the depth
+     - ``wr_order``, ``cover``
+     - as above
+     - smtbmc yices
+     - depth 18
+     - 127 s
+     -
+   * - the tree result is the two smallest keys (distance, parent rank, child rank) of the leaves it was given
+     - ``kb_merge``
+     - ``aly_kb_merge``, 4 parents, real widths
+     - smtbmc yices
+     - unbounded, k-induction at depth 3
+     - 109 s
+     - ``a_merge_top_two``, ``a_merge_leaves`` in ``aly_kb_level_checker``
+   * - a quiesce or reopen lasts at most 2 idle cycles
+     - ``pm_quiesce``
+     - ``aly_pm_quiesce`` with two gates
+     - smtbmc yices
+     - unbounded, k-induction at depth 8
+     - 2 s
+     - quiesce bound in ``aly_pm_checker``
+
+The run times are the wall-clock times that SymbiYosys reported in one run
+of ``make formal PROOFS="pm_quiesce kb_merge wr_order"``, which took 289 s
+in all on the 8-core machine while a testbench build and other work held
+the load average near 17. The peak resident memory was 344 MB for
+``wr_order`` (three tasks), 62 MB for ``kb_merge`` and 38 MB for
+``pm_quiesce``. Run alone on the same machine, the ``complete`` task took
+100 s, so its 286 s is mostly waiting for a core, but it leaves little
+margin under the 300 s limit on a loaded machine.
+
+Write order
+~~~~~~~~~~~
+
+``aly_wr_order_formal`` drives ``aly_wr`` of the small build from free
+inputs and tracks one byte, chosen freely once: byte ``track_byte`` of
+codeword ``track_cw`` of the job in context ``track_ctx``. The harness
+demaps the byte by the codeword table of ``aly_wr.rst`` and keeps its value
+when its RE enters. Because the byte and its successor are free, the
+checks hold for every byte, and so each stream is written once and in
+order. For every AW the harness notes, when the address is first
+presented, which beat of the burst holds the tracked byte and its
+successor, and it follows the W beats through those notes.
+
+The environment is assumed to behave as follows:
+
+* it holds a refused input item unchanged, keeps one context per job and
+  uses the tracked context for one job only;
+* the context table, COMP_BASE and the tracked byte stay fixed, every
+  LLR base is 32-byte aligned, a two-codeword job has at least two layers,
+  and the tracked job's streams lie in address ranges that no other write
+  reaches;
+* the memory answers only writes whose address and last data beat it has
+  taken, holds a response until it is taken, and drives AWREADY, WREADY,
+  BRESP and ``gate_open`` freely otherwise;
+* reset is applied once, in the first cycle.
+
+The tracked byte is first written at step 9 and its successor at step 10,
+the job's done pulse first comes at step 16 and the idle unit at step 17
+(``cover`` task), so both depths reach every check. The per-write checks
+stop at depth 11 because step 12 did not finish within the time limit.
+Neither proof is unbounded, so a fault that needs a longer trace, such as
+a full beat buffer or a stream longer than a few beats, is left to
+simulation.
+
+The checker states the same rules for every byte at once. It follows each
+codeword stream of each context and asserts that every LLR beat starts at
+the byte where the stream left off (``a_stream_order``), that no beat
+reaches past the bytes that have entered (``a_stream_entered``), and that
+a done pulse finds every byte written (``a_stream_complete``). It takes
+the codeword and context of each write from the issue stage. The byte
+values are compared by the top-level testbench, not by the checker.
+
+Top-two tree
+~~~~~~~~~~~~
+
+``aly_kb_merge_formal`` feeds ``aly_kb_merge`` with free leaves, limited
+to what a level can offer: each parent's two children in order under the
+parent's rank, and at most 4 valid parents, as for K = 4. The harness
+checks that each result names two leaves, that the second differs from
+the first, and that no other valid leaf has a smaller key than the winner
+it could replace. The proof assumes that the tree is loaded on every
+cycle, because with held results the induction did not finish within the
+time limit. Holding a result while ``run`` is low is therefore covered by
+simulation only.
+
+With 8 parents the base case did not finish within 5 minutes, so larger K
+is left to the checker. A level keeps the K smallest children because each
+turn takes the two smallest keys on offer and every parent offers its
+children in key order, so no child still waiting has a smaller key than
+one on offer. That step is an argument and not part of the proof. The
+top-level tests hold the RTL to the model, whose survivors ``test_kbest``
+compares with a brute-force enumeration.
+
+Showing that a proof can fail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proof was run once on a copy with a fault, which it must reject.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - fault in the copy
+     - result
+   * - ``wr_order``, ``writes``
+     - ``aly_wr_packer`` strobes every beat from byte 0 instead of from the mark
+     - ``a_byte_once`` fails at step 10
+   * - ``wr_order``, ``complete``
+     - ``aly_wr_packer`` never writes a partial beat at a flush
+     - ``a_done_written`` fails at step 13
+   * - ``kb_merge``
+     - ``cand_better`` in ``aly_kb_pkg`` lets the right candidate win ties
+     - the induction fails (``a_final_top_two``), and in bounded mode the same assertion fails at step 3
+   * - ``pm_quiesce``
+     - ``aly_pm_gate`` ignores the open request
+     - ``a_wake_open`` fails at step 4

@@ -534,6 +534,14 @@ an absent layer there, that each rot item meets the lin item of the same
 RE, and that every engine list belongs to the record at the head of the
 dispatch order.
 
+Each level's checker also follows the leaves of the top-two tree to its
+result. ``a_merge_leaves`` asserts that every parent offers its children in
+distance order under its own rank, and ``a_merge_top_two`` that each turn's
+pair names two leaves, the second differing from the first, with no other
+valid leaf of smaller key (distance, parent rank, child rank). The same
+property is proved for four parents in ``dv/formal/kb_merge`` (see the
+Formal proofs section of ``verification.rst``).
+
 The seed rule is checked on every list an engine emits
 (``a_seed_entry``). The checker writes the seed of each accepted vector,
 with the levels at and above 2L zeroed, into a table of 128 records indexed

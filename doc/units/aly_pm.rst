@@ -367,8 +367,8 @@ that no context counter underflows.
 
 The quiesce bound is also proved with SymbiYosys by k-induction (depth 8)
 on ``aly_pm_quiesce`` with two ``aly_pm_gate`` instances, as for the
-DFT-spread pair, with every input free. From ``dv/formal/pm_quiesce`` you
-run it with ``sby -f pm_quiesce.sby -d ../../../build/formal/pm_quiesce``.
+DFT-spread pair, with every input free. It runs in CI under ``make
+formal``, and ``make formal PROOFS=pm_quiesce`` runs it alone.
 The harness adds four invariants that make the bound inductive. With the
 open request removed from the gate (a test copy), the proof fails in the
 base case at step 4.

@@ -335,3 +335,15 @@ Assertions
      - the record slot equals the job's sequence number modulo 64
    * - ``a_order_room``
      - the write order FIFO never overflows
+   * - ``a_strobe_run``
+     - the strobes of a beat are contiguous
+   * - ``a_stream_order``
+     - each LLR beat starts at the byte where its codeword stream left off, so every byte is written once and in order
+   * - ``a_stream_entered``
+     - no LLR beat reaches past the bytes of its stream that have entered
+   * - ``a_stream_complete``
+     - a done pulse finds every byte of the job's streams written
+
+``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` restate
+for every byte the write order proof of ``dv/formal/wr_order``, described
+in the Formal proofs section of ``verification.rst``.

@@ -1,6 +1,8 @@
 // Checker bind for the write unit
 
-bind aly_wr aly_wr_checker u_checker (
+bind aly_wr aly_wr_checker #(
+    .NUM_LAYERS(NUM_LAYERS)
+) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .gate_open        (gate_open),
@@ -27,6 +29,9 @@ bind aly_wr aly_wr_checker u_checker (
     .m_axi_bvalid     (m_axi_bvalid),
     .m_axi_bready     (m_axi_bready),
     .wr_cfg_done_valid(wr_cfg_done_valid),
+    .done_ctx         (wr_cfg_done.ctx),
+    .order_kind       (u_issue.issue_wdata_order_kind),
+    .order_ctx        (u_issue.tag_in.ctx),
     .record_go        (u_issue.record_go),
     .record_ctx       (u_issue.record.ctx),
     .record_slot      (u_issue.record_slot),
