@@ -2859,9 +2859,9 @@ Proofs in CI
 The run times are the wall-clock times that SymbiYosys reported in one run
 of ``make formal PROOFS="pm_quiesce kb_merge wr_order"``, which took 289 s
 in all on the 8-core machine while a testbench build and other work held
-the load average near 17. The peak resident memory was 344 MB for
-``wr_order`` (three tasks), 62 MB for ``kb_merge`` and 38 MB for
-``pm_quiesce``. Run alone on the same machine, the ``complete`` task took
+the load average near 17. The largest process of each proof peaked at
+344 MB of resident memory for ``wr_order``, 62 MB for ``kb_merge`` and
+38 MB for ``pm_quiesce``, as the runner prints them. Run alone on the same machine, the ``complete`` task took
 100 s, so its 286 s is mostly waiting for a core, but it leaves little
 margin under the 300 s limit on a loaded machine.
 
