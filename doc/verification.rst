@@ -2951,3 +2951,11 @@ Each proof was run once on a copy with a fault, which it must reject.
    * - ``pm_quiesce``
      - ``aly_pm_gate`` ignores the open request
      - ``a_wake_open`` fails at step 4
+
+The checker assertions were tried the same way in simulation. With the tie
+fault in a copy, ``dv/tb/run_unit_tests.sh kb_tie`` stopped on
+``a_merge_top_two`` of level 1 with both seeds. With the strobe fault in a
+copy, ``dv/tb/top/run_tests.sh large job_two_codewords`` failed on both
+seeds, but on the testbench's own check that no LLR byte is written twice,
+which runs before the clock edge at which ``a_stream_order`` samples. The
+write order assertions have not yet been seen to fire.
