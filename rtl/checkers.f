@@ -5,6 +5,9 @@ rtl/checkers/aly_idft_checker.sv
 rtl/checkers/aly_kb_array_checker.sv
 rtl/checkers/aly_kb_checker.sv
 rtl/checkers/aly_kb_level_checker.sv
+rtl/checkers/aly_kb_list_checker.sv
+rtl/checkers/aly_kb_order_checker.sv
+rtl/checkers/aly_kb_prep_checker.sv
 rtl/checkers/aly_lin_checker.sv
 rtl/checkers/aly_llr_checker.sv
 rtl/checkers/aly_mmse_checker.sv

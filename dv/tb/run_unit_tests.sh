@@ -160,7 +160,7 @@ for unit in arith qr kb idft mmse mmse_small white; do
   case $unit in
     arith) build arith qr qr "" dv/tb/arith/tb_arith.cpp ;;
     qr) build qr qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" dv/tb/qr/tb_qr.cpp ;;
-    kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker" dv/tb/kb/tb_kb.cpp ;;
+    kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker aly_kb_prep_checker aly_kb_order_checker aly_kb_list_checker" dv/tb/kb/tb_kb.cpp ;;
     idft) build idft idft idft "" dv/tb/idft/tb_idft.cpp ;;
     mmse) build mmse mmse mmse "aly_mmse_gram_checker aly_mmse_finish_checker aly_mmse_apply_checker aly_mmse_ginv_checker aly_mmse_step_checker aly_mmse_step_bind" dv/tb/mmse/tb_mmse.cpp ;;
     mmse_small) build mmse_small mmse mmse "aly_mmse_gram_checker aly_mmse_finish_checker aly_mmse_apply_checker aly_mmse_ginv_checker aly_mmse_step_checker aly_mmse_step_bind" \
