@@ -544,34 +544,13 @@ The distance of the seed entry is not checked here, because it is compared
 with the model in the unit tests. The engine treats both modes alike, so
 the same assertion covers CP-OFDM seeds from ``aly_lin`` and DFT-spread
 seeds. ``a_list_order`` compares the ctx of the same record, which shows
-that the table and the list stream stay in step. The assertion is written
-as a plain property of registered state, and
-``dv/formal/kb_seed`` states it again for SymbiYosys.
+that the table and the list stream stay in step.
 
-The SymbiYosys harness runs the engine with ``NUM_LAYERS`` 2 and
-``KBEST_MAX`` 4 on QPSK vectors of K = 4, keeps the seeds of at most 8
-vectors in flight and leaves every multiplier output free, because the seed
-entry never depends on a product. The data widths are package constants,
-so they cannot be narrowed. It runs outside ``make test``
-(``sby -f kb_seed.sby cover`` and ``sby -f kb_seed.sby bmc`` in
-``dv/formal/kb_seed``). Run one task at a time under ``ulimit -v 8000000``,
-because bitwuzla needs close to 8 GB at step 60. The proof is undecided.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - reached
-     - result
-   * - cover
-     - step 58 in 12 minutes
-     - no seeded list yet, stopped at about 7.6 GB
-   * - bmc
-     - step 44 in 12 minutes
-     - no failure, stopped at about 7.9 GB
-
-No seeded list can leave the engine within 58 cycles of reset in this
-harness, so the bmc result has not yet checked a seeded list.
+``aly_kb_prep_checker``, ``aly_kb_order_checker`` and
+``aly_kb_list_checker`` are bound to the preparation, to each level stage
+and to the list stage. They hold the properties of the seed rule proof
+below, with the induction invariants of each stage, and run in every
+simulation that has the checkers bound.
 
 ``aly_kb_checker`` also keeps the target 4 count of its engine. On every
 edge of the engine's clock after reset it adds the width of every register
@@ -584,3 +563,116 @@ widths, including register bits that are constant or never read and that
 synthesis removes.
 The flop-based level 0 path RAM and the aly_fifo of the list stage are
 included, the macro RAMs are not.
+
+Seed rule proof
+---------------
+
+The seed never enters the selection. The preparation writes it into the
+list head of the vector's id, and the list stage reads that head when it
+reads the list out and copies it into entry 16. The requirement that the
+list always holds the linear decision therefore holds if list n reads the
+head that vector n wrote. Vector n takes slot n mod 5 and id n mod 128, and
+keeps its slot in every level. The proof is split along this path into
+three SymbiYosys proofs, one per stage type, each decided by k-induction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - folder
+     - stage under proof
+     - what is proved
+   * - ``dv/formal/kb_seed_prep``
+     - ``aly_kb_prep``
+     - Each accepted vector leaves the last stage exactly once, ten running edges after its acceptance. In that cycle the list head is written at its id with its ctx, layer count, ``seed_valid`` and seed, and it is forwarded to level 0 with the same id and slot (``a_prep_head_write``, ``a_prep_forward``, ``a_prep_head_data``).
+   * - ``dv/formal/kb_seed_level``
+     - ``aly_kb_level``, level 0 (task ``level0``) and level 1 (task ``level1``)
+     - In every slot, vector ids leave in the order they arrived and each leaves strictly after it arrived (``a_order_ids``, ``a_order_room``). Per slot, forwards and dones alternate on the way out and every done comes with a survivor (``a_order_out``).
+   * - ``dv/formal/kb_seed_list``
+     - ``aly_kb_list``
+     - List heads are read in slot rotation from slot 0, each slot in forward order (``a_list_head_order``). Every list on offer carries the ctx of the head read for it and, in entry 16, that head's seed with the symbols at and above 2L zeroed, or an all-zero entry without a seed (``a_list_seed``).
+
+Each proof takes the inputs of its stage as assumptions. The same
+properties are assertions in the checkers (``a_prep_in_run``,
+``a_order_in``, ``a_list_in``), so every simulation with checkers checks
+them. The rules are:
+
+* a vector is taken only while the engine runs;
+* slot numbers are below 5, and a reservation finds a free store
+  (``up_slot_free``);
+* per slot, a forward and the done of that vector's last survivor
+  alternate, starting with the forward, and a done comes with a survivor
+  in lane 0, because the expansion takes its slot and store from the lanes;
+* level 0 gets its forward after the reservation made on acceptance.
+
+The level proof also assumes that every round of the top-two tree finds a
+candidate, which ``a_round_finds`` asserts in simulation. The strengthening
+invariants are asserted as well (``a_prep_valid``, ``a_prep_stage``,
+``a_order_state``, ``a_order_done_unique``, ``a_list_state``). They tie the
+shadow queues of the checker to the stage registers, for example the
+stores from a level's select pointer on hold the waiting ids of their slot
+in order.
+
+The proofs compose as follows. The preparation's output meets level 0's
+input rules: it forwards each vector with the id and slot of its
+acceptance, and its root done follows one running edge later with lane 0
+set. The output rules that each level proves are the input rules of the
+next level and of the list stage. By induction over the levels, the k-th
+vector forwarded to the list stage in slot s is vector 5k + s with id
+(5k + s) mod 128. The list stage reads heads in slot rotation from slot 0,
+so its n-th head read is at the id of vector n, and list n carries what
+that read returned.
+
+Two steps are argued and checked in simulation, not proved. The list head
+of vector n is written when it leaves the preparation, so before its
+forward reaches the list stage, and the next write to the same id is by
+vector n + 128. ``aly_kb`` accepts that vector only with fewer than 128
+vectors in flight, after list n has left. The free-store rule depends on
+both sides of a stage boundary, because the sender launches a slot on
+``down_slot_free`` one cycle before its forward arrives, and it is an
+assertion only. ``a_seed_entry`` covers the whole path in simulation.
+
+All three proofs cut the data path loose, because ids and the seed entry
+do not depend on distances or symbols. The level proof leaves the top-two
+result, the parent stores, the row and path RAM outputs and the
+expansion's data outputs free. The list proof leaves the read data of the
+head RAM and of the list RAM free, and the checker follows the head word
+that was read. Run a proof from its folder with ``sby -f <folder>.sby``.
+The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
+4000000``, one proof at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - size
+     - induction depth
+     - time
+     - peak memory
+   * - ``kb_seed_prep``
+     - ``NUM_LAYERS`` 2, any layer count and seed
+     - 3
+     - 8 s
+     - 57 MB
+   * - ``kb_seed_level level0``
+     - ``NUM_LAYERS`` 2, one parent, 4 stores
+     - 2
+     - 65 s
+     - 93 MB
+   * - ``kb_seed_level level1``
+     - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 4, 2 stores with the early reservation
+     - 2
+     - 14 s
+     - 103 MB
+   * - ``kb_seed_list``
+     - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 4, output queue of 8 lists
+     - 2
+     - 214 s
+     - 164 MB
+
+Every level above level 1 is the same design as level 1 with wider rows
+and paths, which the proof leaves free, so level 1 stands for them at this
+size. Larger K (8 and 16) and ``NUM_LAYERS`` above 2 have not been run.
+Also left out are the seed distance, which the unit tests compare with the
+model, the dispatcher's mapping of the lin item's seed into tree order, and
+progress, because every property here is a safety property. Each proof was
+checked to fail on a copy of its stage with the seed path broken.
