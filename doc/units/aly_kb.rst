@@ -638,7 +638,7 @@ expansion's data outputs free. The list proof leaves the read data of the
 head RAM and of the list RAM free, and the checker follows the head word
 that was read. Run a proof from its folder with ``sby -f <folder>.sby``.
 The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
-4000000``, one proof at a time.
+4000000``.
 
 .. list-table::
    :header-rows: 1
@@ -666,8 +666,8 @@ The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
    * - ``kb_seed_list``
      - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 4, output queue of 8 lists
      - 2
-     - 214 s
-     - 164 MB
+     - 57 s
+     - 329 MB
 
 Every level above level 1 is the same design as level 1 with wider rows
 and paths, which the proof leaves free, so level 1 stands for them at this

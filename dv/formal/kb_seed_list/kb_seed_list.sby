@@ -4,7 +4,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top aly_kb_seed_list_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_fifo.sv aly_kb_list.sv aly_kb_list_checker.sv aly_kb_seed_list_formal.sv
