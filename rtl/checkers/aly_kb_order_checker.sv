@@ -4,59 +4,67 @@ module aly_kb_order_checker
   import aly_pkg::*;
   import aly_kb_pkg::*;
 #(
-    parameter  int unsigned LEVEL_STORES  = STORES,
+    parameter int unsigned LEVEL_STORES = STORES,
     // the first level is reserved on acceptance, ten cycles before its forward
-    parameter  bit          RESERVE_AHEAD = 1'b0,
+    parameter bit RESERVE_AHEAD = 1'b0,
     // a proof of one level takes its input rules as given
-    parameter  bit          ASSUME_INPUTS = 1'b0,
-    parameter  bit          EARLY_RESERVE = 1'b1,
-    localparam int unsigned DEPTH         = LEVEL_STORES + 1,
-    localparam int unsigned COUNT_W       = $clog2(DEPTH + 1),
-    localparam int unsigned AHEAD_W       = $clog2(LEVEL_STORES + 2),
-    localparam int unsigned STORE_W       = $clog2(LEVEL_STORES),
-    localparam int unsigned OCCUPANCY_W   = $clog2(LEVEL_STORES + 2),
-    localparam int unsigned INFO_W        = VECTOR_ID_W + $bits(count_t) + $bits(row_t) + 5
-        + $bits(kbest_e),
-    localparam int unsigned META_W        = SLOT_W + STORE_W + RANK_W + $bits(count_t) + 5
-        + $bits(kbest_e) + 1,
+    parameter bit ASSUME_INPUTS = 1'b0,
+    parameter bit EARLY_RESERVE = 1'b1,
+    localparam int unsigned DEPTH = LEVEL_STORES + 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned AHEAD_W = $clog2(LEVEL_STORES + 2),
+    localparam int unsigned STORE_W = $clog2(LEVEL_STORES),
+    localparam int unsigned OCCUPANCY_W = $clog2(LEVEL_STORES + 2),
+    localparam int unsigned INFO_W = VECTOR_ID_W + $bits(
+        count_t
+    ) + $bits(
+        row_t
+    ) + 5 + $bits(
+        kbest_e
+    ),
+    localparam int unsigned META_W = SLOT_W + STORE_W + RANK_W + $bits(
+        count_t
+    ) + 5 + $bits(
+        kbest_e
+    ) + 1,
     localparam int unsigned EXPAND_STAGES = 9
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   run,
-    input logic                   up_reserve_valid,
-    input slot_t                  up_reserve_slot,
-    input logic                   up_forward_valid,
-    input slot_t                  up_forward_slot,
-    input vector_id_t             up_forward_id,
-    input logic       [      1:0] up_lane_valid,
-    input logic                   up_done,
-    input slot_t                  up_slot,
-    input logic       [SLOTS-1:0] up_slot_free,
-    input logic                   down_forward_valid,
-    input slot_t                  down_forward_slot,
-    input vector_id_t             down_forward_id,
-    input logic       [      1:0] down_lane_valid,
-    input logic                   down_done,
-    input slot_t                  down_slot,
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic up_reserve_valid,
+    input slot_t up_reserve_slot,
+    input logic up_forward_valid,
+    input slot_t up_forward_slot,
+    input vector_id_t up_forward_id,
+    input logic [1:0] up_lane_valid,
+    input logic up_done,
+    input slot_t up_slot,
+    input logic [SLOTS-1:0] up_slot_free,
+    input logic down_forward_valid,
+    input slot_t down_forward_slot,
+    input vector_id_t down_forward_id,
+    input logic [1:0] down_lane_valid,
+    input logic down_done,
+    input slot_t down_slot,
     // level state for the induction
-    input slot_t                                                 phase,
-    input logic  [      STORE_W-1:0]                             fill_ptr_q      [SLOTS],
-    input logic  [      STORE_W-1:0]                             select_ptr_q    [SLOTS],
-    input logic  [  OCCUPANCY_W-1:0]                             occupancy_q     [SLOTS],
-    input logic  [        SLOTS-1:0]                             active_q,
-    input logic  [      STORE_W-1:0]                             active_store_q  [SLOTS],
-    input logic  [ LEVEL_STORES-1:0]                             complete_q      [SLOTS],
+    input slot_t phase,
+    input logic [STORE_W-1:0] fill_ptr_q[SLOTS],
+    input logic [STORE_W-1:0] select_ptr_q[SLOTS],
+    input logic [OCCUPANCY_W-1:0] occupancy_q[SLOTS],
+    input logic [SLOTS-1:0] active_q,
+    input logic [STORE_W-1:0] active_store_q[SLOTS],
+    input logic [LEVEL_STORES-1:0] complete_q[SLOTS],
     // store_info_t of the level, the vector id on top
-    input logic  [        SLOTS-1:0][LEVEL_STORES-1:0][INFO_W-1:0] info_q,
-    input logic  [EXPAND_STAGES-1:0]                             expand_done_q,
-    input logic  [              1:0]                             expand_lanes_q  [EXPAND_STAGES],
+    input logic [SLOTS-1:0][LEVEL_STORES-1:0][INFO_W-1:0] info_q,
+    input logic [EXPAND_STAGES-1:0] expand_done_q,
+    input logic [1:0] expand_lanes_q[EXPAND_STAGES],
     // meta_t of the expansion, slot and store on top
-    input logic  [       META_W-1:0]                             expand_meta_q   [EXPAND_STAGES],
-    input logic                                                  merge_issued_q,
-    input slot_t                                                 merge_issued_slot_q,
-    input logic                                                  merge_valid,
-    input slot_t                                                 merge_slot
+    input logic [META_W-1:0] expand_meta_q[EXPAND_STAGES],
+    input logic merge_issued_q,
+    input slot_t merge_issued_slot_q,
+    input logic merge_valid,
+    input slot_t merge_slot
 );
 
   // vectors forwarded in and not yet forwarded on, oldest first
@@ -206,7 +214,9 @@ module aly_kb_order_checker
         || (down_done && (!down_lane_valid[0] || 32'(down_slot) >= SLOTS))) begin
       state_bad[0] = 1'b1;
     end
-    if (merge_issued_q && (merge_issued_slot_q != slot_back(phase, 1) || !active_q[merge_issued_slot_q])) begin
+    if (merge_issued_q && (merge_issued_slot_q != slot_back(
+            phase, 1
+        ) || !active_q[merge_issued_slot_q])) begin
       state_bad[1] = 1'b1;
     end
     if (merge_valid && (merge_slot != slot_back(phase, 2) || !active_q[merge_slot])) begin
@@ -225,13 +235,19 @@ module aly_kb_order_checker
       if (32'(occupancy_q[slot]) > LEVEL_STORES && !active_q[slot]) begin
         state_bad[6] = 1'b1;
       end
-      if (waiting[slot] != 0 && fill_ptr_q[slot] != store_step(select_ptr_q[slot], 32'(waiting[slot]) - 1)) begin
+      if (waiting[slot] != 0 && fill_ptr_q[slot] != store_step(
+              select_ptr_q[slot], 32'(waiting[slot]) - 1
+          )) begin
         state_bad[7] = 1'b1;
       end
-      if (waiting[slot] == 0 && fill_ptr_q[slot] != store_step(select_ptr_q[slot], LEVEL_STORES - 1)) begin
+      if (waiting[slot] == 0 && fill_ptr_q[slot] != store_step(
+              select_ptr_q[slot], LEVEL_STORES - 1
+          )) begin
         state_bad[8] = 1'b1;
       end
-      if (active_q[slot] && active_store_q[slot] != store_step(select_ptr_q[slot], LEVEL_STORES - 1)) begin
+      if (active_q[slot] && active_store_q[slot] != store_step(
+              select_ptr_q[slot], LEVEL_STORES - 1
+          )) begin
         state_bad[9] = 1'b1;
       end
       if (launched[slot] && (!active_q[slot] || ids_q[slot][0] != down_forward_id)) begin
@@ -255,7 +271,9 @@ module aly_kb_order_checker
           state_bad[14] = 1'b1;
         end
         if (complete_q[slot][index] && !(active_q[slot] && active_store_q[slot] == STORE_W'(index))
-            && !is_waiting(slot, STORE_W'(index), select_ptr_q[slot], 32'(waiting[slot]))) begin
+            && !is_waiting(
+                slot, STORE_W'(index), select_ptr_q[slot], 32'(waiting[slot])
+            )) begin
           state_bad[15] = 1'b1;
         end
       end
@@ -266,10 +284,11 @@ module aly_kb_order_checker
       meta_slot  = expand_meta_q[stage][META_W-1-:SLOT_W];
       meta_store = expand_meta_q[stage][META_W-1-SLOT_W-:STORE_W];
       if (expand_done_q[stage] && (!expand_lanes_q[stage][0] || 32'(meta_slot) >= SLOTS
-          || !is_waiting(32'(meta_slot), meta_store, select_ptr_q[meta_slot], 32'(waiting[meta_slot]))
-          || (up_open_q[meta_slot] && meta_store == fill_ptr_q[meta_slot])
-          || (complete_q[meta_slot][meta_store] && !(active_q[meta_slot]
-          && active_store_q[meta_slot] == meta_store)))) begin
+          || !is_waiting(
+              32'(meta_slot), meta_store, select_ptr_q[meta_slot], 32'(waiting[meta_slot])
+          ) || (up_open_q[meta_slot] && meta_store == fill_ptr_q[meta_slot]) ||
+              (complete_q[meta_slot][meta_store] &&
+               !(active_q[meta_slot] && active_store_q[meta_slot] == meta_store)))) begin
         state_bad[16] = 1'b1;
       end
     end

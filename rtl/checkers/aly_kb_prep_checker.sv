@@ -5,30 +5,37 @@ module aly_kb_prep_checker
   import aly_kb_pkg::*;
 #(
     // a proof of this stage alone takes its input rule as given
-    parameter  bit          ASSUME_INPUTS = 1'b0,
-    localparam int unsigned STAGES        = 10,
-    localparam int unsigned CARRY_W       = $bits(ctx_t) + $bits(layer_count_t) + 1 + $bits(sym_t)
-        + LAYERS_MAX * $bits(row_t)
+    parameter bit ASSUME_INPUTS = 1'b0,
+    localparam int unsigned STAGES = 10,
+    localparam int unsigned CARRY_W = $bits(
+        ctx_t
+    ) + $bits(
+        layer_count_t
+    ) + 1 + $bits(
+        sym_t
+    ) + LAYERS_MAX * $bits(
+        row_t
+    )
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      run,
-    input logic                      in_valid,
-    input slot_t                     in_slot,
-    input vector_id_t                in_id,
-    input kb_vector_t                in_vector,
-    input logic                      head_write,
-    input vector_id_t                head_write_id,
-    input kb_head_t                  head_write_data,
-    input logic                      forward_valid,
-    input slot_t                     forward_slot,
-    input vector_id_t                forward_id,
-    input logic       [  STAGES-1:0] valid_q,
-    input logic       [  STAGES-1:0] seed_q,
-    input vector_id_t                id_q           [STAGES],
-    input slot_t                     slot_q         [STAGES],
-    input kb_vector_t                vector_q,
-    input logic       [ CARRY_W-1:0] stage_carry    [STAGES]
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     run,
+    input logic                     in_valid,
+    input slot_t                    in_slot,
+    input vector_id_t               in_id,
+    input kb_vector_t               in_vector,
+    input logic                     head_write,
+    input vector_id_t               head_write_id,
+    input kb_head_t                 head_write_data,
+    input logic                     forward_valid,
+    input slot_t                    forward_slot,
+    input vector_id_t               forward_id,
+    input logic       [ STAGES-1:0] valid_q,
+    input logic       [ STAGES-1:0] seed_q,
+    input vector_id_t               id_q           [STAGES],
+    input slot_t                    slot_q         [STAGES],
+    input kb_vector_t               vector_q,
+    input logic       [CARRY_W-1:0] stage_carry    [STAGES]
 );
 
   // same layout as the stage's own carry record
