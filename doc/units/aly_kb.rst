@@ -612,10 +612,10 @@ shadow queues of the checker to the stage registers, for example the
 stores from a level's select pointer on hold the waiting ids of their slot
 in order.
 
-The proofs compose as follows. The preparation's output meets level 0's
-input rules: it forwards each vector with the id and slot of its
-acceptance, and its root done follows one running edge later with lane 0
-set. The output rules that each level proves are the input rules of the
+The proofs compose as follows. The preparation proof gives level 0 every
+vector with the id and slot of its acceptance, in acceptance order. Its
+root done follows one running edge after the forward with lane 0 set,
+which level 0's ``a_order_in`` checks in simulation. The output rules that each level proves are the input rules of the
 next level and of the list stage. By induction over the levels, the k-th
 vector forwarded to the list stage in slot s is vector 5k + s with id
 (5k + s) mod 128. The list stage reads heads in slot rotation from slot 0,
@@ -669,10 +669,11 @@ The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
      - 57 s
      - 329 MB
 
-Every level above level 1 is the same design as level 1 with wider rows
-and paths, which the proof leaves free, so level 1 stands for them at this
-size. Larger K (8 and 16) and ``NUM_LAYERS`` above 2 have not been run.
+The levels above level 1 differ from it only in data widths, which the
+proof leaves free, so level 1 stands for them, but they were not run.
+Larger K (8 and 16) and ``NUM_LAYERS`` above 2 have not been run.
 Also left out are the seed distance, which the unit tests compare with the
 model, the dispatcher's mapping of the lin item's seed into tree order, and
 progress, because every property here is a safety property. Each proof was
-checked to fail on a copy of its stage with the seed path broken.
+shown to fail on a copy of its stage with one line broken. ``make formal``
+runs the three folders with the other proofs.
