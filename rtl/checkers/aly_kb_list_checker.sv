@@ -9,7 +9,7 @@ module aly_kb_list_checker
     // ids per slot between the forward and the head read: two buffers and
     // two more lists waiting for the read side
     localparam int unsigned DEPTH          = 5,
-    localparam int unsigned COUNT_W        = $clog2(DEPTH + 1),
+    localparam int unsigned QUEUE_COUNT_W  = $clog2(DEPTH + 1),
     localparam int unsigned HELD           = 3,
     localparam int unsigned HELD_W         = $clog2(HELD + 1),
     localparam int unsigned OUT_DEPTH      = 8,
@@ -80,7 +80,7 @@ module aly_kb_list_checker
   endfunction
 
   vector_id_t [DEPTH-1:0] ids_q[SLOTS];
-  logic [COUNT_W-1:0] count_q[SLOTS];
+  logic [QUEUE_COUNT_W-1:0] count_q[SLOTS];
   logic [SLOTS-1:0] open_q;
   slot_t read_slot_q;
   expected_t [HELD-1:0] held_q;

@@ -11,7 +11,7 @@ module aly_kb_order_checker
     parameter bit ASSUME_INPUTS = 1'b0,
     parameter bit EARLY_RESERVE = 1'b1,
     localparam int unsigned DEPTH = LEVEL_STORES + 1,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned QUEUE_COUNT_W = $clog2(DEPTH + 1),
     localparam int unsigned AHEAD_W = $clog2(LEVEL_STORES + 2),
     localparam int unsigned STORE_W = $clog2(LEVEL_STORES),
     localparam int unsigned OCCUPANCY_W = $clog2(LEVEL_STORES + 2),
@@ -69,7 +69,7 @@ module aly_kb_order_checker
 
   // vectors forwarded in and not yet forwarded on, oldest first
   vector_id_t [DEPTH-1:0] ids_q[SLOTS];
-  logic [COUNT_W-1:0] count_q[SLOTS];
+  logic [QUEUE_COUNT_W-1:0] count_q[SLOTS];
   logic [AHEAD_W-1:0] ahead_q[SLOTS];
   logic [SLOTS-1:0] up_open_q;
   logic [SLOTS-1:0] down_open_q;
@@ -196,11 +196,11 @@ module aly_kb_order_checker
 
   logic [16:0] state_bad;
   logic [SLOTS-1:0] launched;
-  logic [COUNT_W:0] waiting[SLOTS];
+  logic [QUEUE_COUNT_W:0] waiting[SLOTS];
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_waiting
     assign launched[slot] = down_forward_valid && down_forward_slot == slot_t'(slot);
-    assign waiting[slot]  = (COUNT_W + 1)'(count_q[slot]) - (COUNT_W + 1)'(launched[slot]);
+    assign waiting[slot]  = (QUEUE_COUNT_W + 1)'(count_q[slot]) - (QUEUE_COUNT_W + 1)'(launched[slot]);
   end
 
   function automatic logic is_waiting(int unsigned slot, logic [STORE_W-1:0] store,
