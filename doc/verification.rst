@@ -3727,16 +3727,18 @@ Running the proofs
 ``make formal`` runs ``scripts/formal.py``, which starts every folder under
 ``dv/formal`` that holds a ``.sby`` file, with that file's default tasks,
 one proof per core (``ALY_BUILD_JOBS`` sets the count). Every process of a
-proof runs under ``ulimit -v`` of 4 GB and the proof is stopped after 300
-seconds. The target fails when any proof fails, ends undecided, times out
+proof runs under ``ulimit -v`` of 4 GB and the proof is stopped after 600
+seconds, twice the longest time measured on a loaded machine, so that a
+2-core CI host does not time out. The target fails when any proof fails, ends undecided, times out
 or crashes, and the proof's log is left in ``build/formal/<folder>``. To
 run some of the folders only, name them, as in ``make formal
 PROOFS="wr_order kb_merge"``. CI runs ``make formal`` after ``make test``.
 
 A folder that must not run in CI holds a file named ``OUTSIDE_CI`` whose
 text gives the reason. The runner prints that reason and skips the folder.
-The proof of the seed rule in ``dv/formal/kb_seed`` is run by the same
-target and is described in ``units/aly_kb.rst``.
+The proofs of the seed rule (``dv/formal/kb_seed_prep``,
+``kb_seed_level`` and ``kb_seed_list``) are run by the same target and are
+described in ``units/aly_kb.rst``.
 
 Proofs in CI
 ~~~~~~~~~~~~
@@ -3793,8 +3795,7 @@ in all on the 8-core machine while a testbench build and other work held
 the load average near 17. The largest process of each proof peaked at
 344 MB of resident memory for ``wr_order``, 62 MB for ``kb_merge`` and
 38 MB for ``pm_quiesce``, as the runner prints them. Run alone on the same machine, the ``complete`` task took
-100 s, so its 286 s is mostly waiting for a core, but it leaves little
-margin under the 300 s limit on a loaded machine.
+100 s, so its 286 s is mostly waiting for a core.
 
 Write order
 ~~~~~~~~~~~

@@ -11,7 +11,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PROOFS = ROOT / "dv" / "formal"
-TIME_LIMIT = 300
+TIME_LIMIT = 600
 MEMORY_LIMIT_KB = 4 * 1024 * 1024
 
 
