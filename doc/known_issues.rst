@@ -4,8 +4,8 @@ Known issues
 This list holds every feature not yet built, every missed or unmeasured
 target and every test that fails, each with its reason. Tests listed here
 stay in the suite. ``dv/known_failures.txt`` names the failing test runs
-that ``make test`` and ``make mutants`` report as known failures instead of
-failing.
+that ``make test`` ``make coverage`` and ``make mutants`` report as known failures instead
+of failing.
 
 Features not built
 ------------------
@@ -15,8 +15,8 @@ Features not built
 
    * - item
      - state
-   * - formal proofs, line and branch coverage, netlist simulation
-     - The SymbiYosys proof of the quiesce bound (``dv/formal/pm_quiesce``) runs outside ``make test``. The harness for the seed rule of a small K-best engine (``dv/formal/kb_seed``, 2 layers, K = 4, QPSK) also runs outside it, and its proof is undecided: the cover task reached step 58 and the bounded check step 44 without reaching a seeded list, each needing close to 8 GB. Coverage and netlist simulation are not built. Every unit now runs at the top level, so the requirements ask for these in CI, and they are not there yet.
+   * - netlist simulation
+     - No synthesized netlist runs a top-level test, because the whole design is not synthesized as one netlist.
    * - place and route
      - Not run for either build. There is no ``make pnr`` target.
 
@@ -72,5 +72,15 @@ Weaknesses
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
+   * - bounded write-order proof
+     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. Longer streams and a full beat buffer are left to simulation. The new write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
+   * - top-two tree proof size
+     - ``dv/formal/kb_merge`` proves the tree result for 4 parents with the tree loaded every cycle. Held results and 8 or more parents did not finish in 5 minutes. That a level keeps the K smallest over its turns is argued in ``verification.rst``, not proved.
+   * - seed rule proof
+     - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1) and ``kb_seed_list``. Two steps that join them, that nothing overwrites a list head between its write and its read and that a forward between levels always finds a free store, are checked in simulation only. Larger K and layer counts were not run.
+   * - line coverage and its exclusions
+     - ``make coverage`` reaches 90% of lines only with the 21 function exclusions of ``dv/coverage/exclusions.tsv``, each with its reason (88.4% without them). Verilator 5.052 does not count some ``always_comb`` blocks that do run (the carry selection of ``aly_mmse_step``, the cursor functions of ``aly_white_cursor``). Their cause is not known and they are not excluded, so they count as missed.
+   * - interface rules without a top-level check
+     - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 11 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
