@@ -62,6 +62,7 @@ rtl/white/aly_white.sv
 rtl/white/aly_white_apply.sv
 rtl/white/aly_white_cursor.sv
 rtl/white/aly_white_mac.sv
+rtl/white/aly_white_store.sv
 rtl/white/aly_white_solve.sv
 rtl/wr/aly_wr.sv
 rtl/wr/aly_wr_demap.sv

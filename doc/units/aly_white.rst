@@ -34,8 +34,12 @@ Structure
      - stream control, group accumulator, the two symbol slots, marker
        join, the three output FIFOs, ``busy``
    * - ``aly_white_solve``
-     - sequential solver with one ``aly_rsqrt`` and one ``aly_recip``,
-       working registers for D, S and V, write-back of every component
+     - solver sequence and write-back pipeline, with one ``aly_rsqrt`` and
+       one ``aly_recip``
+   * - ``aly_white_store``
+     - the solver's working registers for D, S and V, the channel column,
+       bias and gain, the operands of every product and the write-back of
+       every component
    * - ``aly_white_cursor``
      - order of the components of each solver phase and their products
    * - ``aly_white_mac``
