@@ -48,7 +48,22 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+
+# Place pins one track apart instead of two. A small unit such as aly_pm has
+# more pins (2,481) than the default spacing fits on the die edge at 40%
+# utilization.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# timing repair after placement, CTS and global route
+export TNS_END_PERCENT = 100
+# Repair hold to 20 ps rather than 0, because the repair after CTS and
+# global route works on estimated wires, and the extracted wires after
+# detailed route can take a few picoseconds back.
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
