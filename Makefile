@@ -13,7 +13,7 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test synth pnr mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -42,6 +42,12 @@ test:
 synth:
 	scripts/synth.sh large $(BUILD)/syn/large
 	scripts/synth.sh small $(BUILD)/syn/small
+
+# place and route and netlist reset check of every unit, both builds, outside CI
+pnr:
+	scripts/pnr.sh large $(BUILD)/pnr/large; large=$$?; \
+	scripts/pnr.sh small $(BUILD)/pnr/small; small=$$?; \
+	exit $$((large | small))
 
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants

@@ -42,6 +42,7 @@ check() {
 
 for top in "${tops[@]}"; do
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD="$build" ALY_TOP="$top")
+  results=$work/results/asap7/${build}_$top/base
   reports=$work/reports/asap7/${build}_$top/base
   figures=$reports/pnr_figures.txt
   start=$(date +%s)
@@ -49,10 +50,23 @@ for top in "${tops[@]}"; do
 
   # run the stock flow through detailed route
   echo "pnr: $build build, unit $top, log in $work/pnr_$top.log"
-  if ! (cd "$work" && ulimit -v "$memory" && "${flow[@]}" route) >"$work/pnr_$top.log" 2>&1; then
+  (cd "$work" && ulimit -v "$memory" && "${flow[@]}" route) >"$work/pnr_$top.log" 2>&1
+  routed=$?
+
+  # check the synthesized netlist out of reset from X
+  netlist=FAIL
+  if [ -s "$results/1_2_yosys.v" ]; then
+    echo "pnr: reset check of the $top netlist"
+    if "$root/dv/netlist/run.sh" "$results/1_2_yosys.v" "$top" "$work/netlist/$top" >"$work/netlist_$top.log" 2>&1; then
+      netlist=PASS
+    fi
+    grep -E "^netlist: (PASS|FAIL)" "$work/netlist_$top.log" || echo "netlist: FAIL, no verdict in $work/netlist_$top.log"
+  fi
+
+  if [ "$routed" -ne 0 ]; then
     echo "pnr: flow FAILED for $top"
     tail -20 "$work/pnr_$top.log"
-    printf "%s %s FAIL flow stopped, see pnr_%s.log\n" "$build" "$top" "$top" >>"$summary"
+    printf "%s %s FAIL flow stopped, see pnr_%s.log, netlist_reset %s\n" "$build" "$top" "$top" "$netlist" >>"$summary"
     failed=$((failed + 1))
     continue
   fi
@@ -80,6 +94,7 @@ for top in "${tops[@]}"; do
   figure() { awk -v name="$1" '$1 == name {print $2}' "$figures"; }
   reasons=""
   check unrouted_nets "$(figure unrouted_nets)" "v == 0"
+  [ "$netlist" = PASS ] || reasons="$reasons netlist_reset=FAIL"
   check drc_violations "$(figure drc_violations)" "v == 0"
   for corner in WC BC; do
     for kind in setup hold; do
@@ -99,7 +114,7 @@ for top in "${tops[@]}"; do
     BC_setup_wns_ps BC_setup_tns_ps BC_hold_wns_ps BC_hold_tns_ps flow_seconds; do
     line="$line $name $(figure $name)"
   done
-  echo "$line minutes $minutes${reasons:+ failing$reasons}" >>"$summary"
+  echo "$line netlist_reset $netlist minutes $minutes${reasons:+ failing$reasons}" >>"$summary"
   tail -n 1 "$summary"
   echo "pnr: paths in $reports/pnr_timing.txt"
 done

@@ -62,8 +62,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # timing repair after placement, CTS and global route
 export TNS_END_PERCENT = 100
-# Repair hold to 20 ps rather than 0, because the repair after CTS and
+# Repair hold to 10 ps rather than 0, because the repair after CTS and
 # global route works on estimated wires, and the extracted wires after
 # detailed route can take a few picoseconds back.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0

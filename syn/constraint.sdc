@@ -10,14 +10,20 @@ set input_max 600
 set output_max 600
 
 # The 50 ps minimum input delay is the clock-to-output of a fast-corner flop
-# in the driving unit with no logic after it. The output minimum of -50 ps
+# in the driving unit (about 41 ps) with no logic after it. The output minimum of -50 ps
 # makes this unit hold its outputs for those 50 ps after the edge, which is
 # what the receiving unit assumes on its inputs.
 set input_min 50
 set output_min -50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 100 [get_clocks clk]
+
+# Hold is checked on one clock edge, where jitter cancels, so it takes a
+# 20 ps margin for skew and extraction error instead of the 100 ps of setup.
+# With 100 ps a flop that feeds itself through two gates fails hold at the
+# fast corner.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # interface delays, maximum for setup and minimum for hold
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
