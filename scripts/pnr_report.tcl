@@ -50,6 +50,7 @@ puts $report [format "routed_nets %d" $routed]
 puts $report [format "unrouted_nets %d" [expr {$nets - $routed}]]
 
 # extract the routed wires, then time both corners with propagated clocks
+# The scene queries return seconds, so slack is scaled to picoseconds.
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/5_route.spef
@@ -58,8 +59,8 @@ set_propagated_clock [all_clocks]
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check minmax} {setup max hold min} {
-    set wns [sta::worst_slack_scene $scene $minmax]
-    set tns [sta::total_negative_slack_scene_cmd $scene $minmax]
+    set wns [expr {[sta::worst_slack_scene $scene $minmax] * 1e12}]
+    set tns [expr {[sta::total_negative_slack_scene_cmd $scene $minmax] * 1e12}]
     puts $report [format "%s_%s_wns_ps %.1f" $corner $check $wns]
     puts $report [format "%s_%s_tns_ps %.1f" $corner $check $tns]
   }

@@ -26,11 +26,18 @@ set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # interface delays, maximum for setup and minimum for hold
+
+# The gated clocks of aly_pm (unit_clk) are clocks of the units they feed,
+# not data, so they take no output delay. Timed as data, the 55 ps from clk
+# through the clock gate fails the -50 ps minimum, and a hold buffer there
+# would only add skew. Their skew to the ungated clock must be balanced
+# when aly_top is built.
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set timed_outputs [delete_from_list [all_outputs] [get_ports -quiet unit_clk*]]
 set_input_delay -max $input_max -clock clk $timed_inputs
 set_input_delay -min $input_min -clock clk $timed_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_output_delay -max $output_max -clock clk $timed_outputs
+set_output_delay -min $output_min -clock clk $timed_outputs
 
 # In aly_top the rst_n input drives only the asynchronous pins of the reset
 # synchronizer, whose job is to absorb a release at any time, so it is not
