@@ -677,3 +677,278 @@ The following items are open:
    * - ``aly_top`` glue
      - The reset synchronizer, stream forks and clock gates of ``aly_top``
        are not synthesized, and no path between units is timed end to end.
+
+Place and route
+---------------
+
+Each unit is placed and routed on its own by the stock OpenROAD flow, from
+the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis. A whole
+build is far past 40,000 cells (``aly_qr`` alone holds over a million), and
+about 60,000 cells already take 18 GB in the router on ASAP7, so neither
+build is routed as one block. You run every unit of both builds from the
+repository root:
+
+.. code-block:: sh
+
+   export FLOW_HOME=<OpenROAD-flow-scripts>/flow
+   make pnr
+
+``make pnr`` calls ``scripts/pnr.sh`` once per build and fails if either
+call fails. Like ``scripts/synth.sh``, the script takes the build, a work
+folder and, optionally, the units to run:
+
+.. code-block:: sh
+
+   NUM_CORES=2 scripts/pnr.sh large build/pnr/large aly_pm aly_cfg
+
+Without named units it runs every unit of the build, smallest first. For
+each unit it runs the flow's ``route`` target (synthesis, floorplan,
+placement, CTS, global and detailed route) under a virtual memory limit of
+``ALY_PNR_MEMORY_KB`` (6,000,000 unless set). It then extracts the routed
+wires with OpenRCX and the platform's rules, times the unit at both
+corners with propagated clocks, and runs the reset check of the unit's
+synthesized netlist (see Netlist reset check). A unit passes when all of
+the following hold:
+
+* every signal net with two or more pins is routed,
+* the detailed router reports no DRC violation,
+* setup and hold slack are zero or more at the slow (WC) and fast (BC)
+  corners after route,
+* the netlist reset check passes.
+
+The script exits non-zero if any unit fails, and a failing unit does not
+stop the others. A flow that stops (an error, or the memory limit) fails
+the unit.
+
+Settings
+~~~~~~~~
+
+The place-and-route settings in ``syn/config.mk`` are listed below. The
+others are the ASAP7 platform's defaults, among them routing on M2 to M7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``CORE_UTILIZATION``
+     - 40
+     - room for buffers, hold cells and routing
+   * - ``PLACE_DENSITY``
+     - 0.55
+     -
+   * - ``MACRO_PLACE_HALO``
+     - 2 2 (µm)
+     - keeps pin access to the macros clear
+   * - ``PLACE_PINS_ARGS``
+     - one track between pins
+     - ``aly_pm`` has 2,481 pins, which do not fit on its die edge at the
+       default spacing of two tracks
+   * - ``TNS_END_PERCENT``
+     - 100
+     - repair every violating endpoint
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - hold is repaired on estimated wires, before extraction
+   * - ``CORNERS``
+     - WC, BC
+     - slow (SS) and fast (FF) libraries, the macros' single Liberty view in
+       both
+
+The interface delays of ``syn/constraint.sdc`` apply to every port except
+``clk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value (ps)
+   * - clock period
+     - 3,000
+   * - clock uncertainty, setup
+     - 100
+   * - clock uncertainty, hold
+     - 20
+   * - input delay, maximum
+     - 600
+   * - input delay, minimum
+     - 50
+   * - output delay, maximum
+     - 600
+   * - output delay, minimum
+     - −50
+
+A minimum output delay of −50 ps requires a unit to hold its outputs for
+50 ps after the clock edge, which is the minimum input delay the receiving
+unit assumes. ``rst_n`` is timed like any other input in a unit, because it
+comes from the reset synchronizer of ``aly_top``. The false path from
+``rst_n`` applies only when the synchronizer is in the netlist. Note that
+the input delays are referred to the ideal clock, while the unit's own flops
+see the propagated clock, so input hold is checked with the full clock
+insertion delay against it. The flow repairs this with hold buffers on the
+input paths.
+
+OpenRCX is given one extraction model, so both corners are timed with the
+same parasitics.
+
+Each unit leaves these files in the work folder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``pnr_<top>.log``
+     - flow log through detailed route
+   * - ``reports/asap7/<build>_<top>/base/pnr_figures.txt``
+     - the unit's figures, one per line
+   * - ``reports/asap7/<build>_<top>/base/pnr_timing.txt``
+     - extraction log and the worst setup and hold path at each corner
+   * - ``reports/asap7/<build>_<top>/base/5_route_drc.rpt``
+     - router DRC violations
+   * - ``netlist_<top>.log``
+     - reset check of the synthesized netlist
+   * - ``summary.txt``
+     - one line per unit: verdict, cells, macros, area, utilization,
+       routed and unrouted nets, DRC violations, worst slack and TNS of
+       setup and hold at each corner, flow time, netlist check and the
+       failing criteria
+
+Netlist reset check
+~~~~~~~~~~~~~~~~~~~
+
+``dv/netlist/run.sh`` simulates a unit's synthesized netlist
+(``1_2_yosys.v``) in Icarus Verilog with the platform's RVT cell models.
+Every flop and every macro word starts X. The testbench, generated from the
+netlist's ports by ``dv/netlist/make_tb.py``, holds every data input at 0,
+asserts ``rst_n`` for four cycles and then checks every control output in
+each of the eight cycles after the release. A control output is one whose
+name ends in ``valid``, ``ready``, ``busy``, ``wake``, ``abort``,
+``enable``, ``gate_open``, ``gate_en``, ``quiesce``, ``load_high``,
+``engines_active``, ``ctx_busy`` or ``_clk``, or starts with ``irq_``. The
+check fails if any of them is X or Z. ``scripts/pnr.sh`` runs it for every
+unit whose synthesis finished, and you can run it on its own:
+
+.. code-block:: sh
+
+   dv/netlist/run.sh <work>/results/asap7/large_aly_cfg/base/1_2_yosys.v aly_cfg build/netlist/aly_cfg
+
+A fourth argument of ``none`` leaves ``rst_n`` high, so you can see the
+check fail on the X state.
+
+The register-file and SRAM macros are simulated with the behavioural
+models in ``dv/netlist/aly_macro_models.v``, written for this check. The
+platform ships Verilog models of these macros, but they drive X on a cycle
+without a read and OR the write data into the old word, which is not what
+the RAM wrappers assume (see RAM macros). The models in
+``dv/netlist`` hold the read data and replace the written bits.
+
+The netlist of ``aly_top`` is not simulated, because whole-design synthesis
+does not finish on this machine. The top-level test on the netlist that the
+release criteria ask for has therefore not been run.
+
+Results
+~~~~~~~
+
+The table gives every unit run so far. Cells and area count standard cells
+(with buffers, hold cells and tie cells, without fillers and tap cells) and
+macros of the routed unit, and utilization is that area over the core
+area. Slack is the worst after detailed route, on extracted wires, and TNS
+was 0 wherever the slack is positive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - area (µm²)
+     - utilization
+     - routed nets
+     - unrouted
+     - DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - flow time (min)
+     - netlist reset
+     - command
+   * - ``aly_pm``
+     - large
+     - 6,566
+     - 783
+     - 43.4%
+     - 6,811
+     - 0
+     - 0
+     - +678
+     - +31
+     - +737
+     - −14.8 (TNS −144)
+     - 30
+     - pass
+     - ``scripts/pnr.sh large build/pnr/large aly_pm``, with output delays
+       still on ``unit_clk``
+   * - ``aly_pm``
+     - large
+     - as above
+     - as above
+     - as above
+     - as above
+     - as above
+     - as above
+     - +1,582
+     - +49
+     - +1,985
+     - +11.0
+     -
+     -
+     - the same layout, re-timed in OpenSTA with the current SDC (no output
+       delay on ``unit_clk``)
+
+The flow time is the sum of the flow's steps from synthesis to detailed
+route, on two cores of a shared machine. Detailed route took most of it.
+
+The first ``aly_pm`` run failed hold at the fast corner on the gated clock
+outputs (``unit_clk``), which were then still timed as data against the
+−50 ps minimum output delay. The SDC now leaves them out of the output
+delays, because they are clocks. Re-timed with that SDC, the routed
+layout of the first run meets setup and hold at both corners. The second
+row was measured by a one-off OpenSTA script on that layout, and a clean
+``scripts/pnr.sh`` run of ``aly_pm`` with the current SDC has not been
+made.
+
+The netlist reset check passed for ``aly_pm`` and ``aly_cfg`` of the large
+build (``dv/netlist/run.sh``), and failed for both with ``rst_n`` held high,
+as it should.
+
+Not run
+~~~~~~~
+
+The following have not been run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - state
+   * - ``aly_cfg``, large build
+     - place and route started, still in detailed route at the end of the
+       session
+   * - ``aly_wr``, ``aly_rd``, ``aly_llr``, ``aly_lin``, ``aly_idft``,
+       ``aly_white``, large build
+     - not run, for lack of time; ``aly_rd``, ``aly_llr`` and ``aly_lin``
+       are past 100,000 cells and will need more than 6 GB
+   * - ``aly_mmse``, ``aly_qr``, ``aly_kb_array``, both builds
+     - not run; each is several hundred thousand cells and far beyond the
+       memory of one flow run here, so these must be split into their
+       submodules (steps, engines) or run on a larger machine
+   * - small build
+     - not run
+   * - ``aly_top`` glue
+     - the reset synchronizer, stream forks and clock gates between units
+       are not placed, and no path between units is timed end to end
+   * - top-level test on the netlist
+     - not run, because ``aly_top`` is not synthesized as one netlist
