@@ -737,7 +737,7 @@ others are the ASAP7 platform's defaults, among them routing on M2 to M7.
      - room for buffers, hold cells and routing
    * - ``PLACE_DENSITY``
      - 0.55
-     -
+     - spreads the cells for routing on ASAP7's tight pitch
    * - ``MACRO_PLACE_HALO``
      - 2 2 (µm)
      - keeps pin access to the macros clear
@@ -888,7 +888,7 @@ was 0 wherever the slack is positive.
      - +737
      - −14.8 (TNS −144)
      - 30
-     - pass
+     - pass (``dv/netlist/run.sh``)
      - ``scripts/pnr.sh large build/pnr/large aly_pm``, with output delays
        still on ``unit_clk``
    * - ``aly_pm``

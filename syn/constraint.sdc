@@ -9,10 +9,10 @@ set clock_period 3000
 set input_max 600
 set output_max 600
 
-# The 50 ps minimum input delay is the clock-to-output of a fast-corner flop
-# in the driving unit (about 41 ps) with no logic after it. The output minimum of -50 ps
-# makes this unit hold its outputs for those 50 ps after the edge, which is
-# what the receiving unit assumes on its inputs.
+# The 50 ps minimum input delay is the clock-to-output of a fast-corner
+# flop in the driving unit (about 41 ps) with no logic after it. The output
+# minimum of -50 ps makes this unit hold its outputs for those 50 ps after
+# the edge, which is what the receiving unit assumes on its inputs.
 set input_min 50
 set output_min -50
 
@@ -25,15 +25,15 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# interface delays, maximum for setup and minimum for hold
-
 # The gated clocks of aly_pm (unit_clk) are clocks of the units they feed,
 # not data, so they take no output delay. Timed as data, the 55 ps from clk
-# through the clock gate fails the -50 ps minimum, and a hold buffer there
-# would only add skew. Their skew to the ungated clock must be balanced
-# when aly_top is built.
+# through the clock gate fails hold against the -50 ps minimum, and a hold
+# buffer there would only add skew. Their skew to the ungated clock must
+# be balanced when aly_top is built.
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set timed_outputs [delete_from_list [all_outputs] [get_ports -quiet unit_clk*]]
+
+# interface delays, maximum for setup and minimum for hold
 set_input_delay -max $input_max -clock clk $timed_inputs
 set_input_delay -min $input_min -clock clk $timed_inputs
 set_output_delay -max $output_max -clock clk $timed_outputs
