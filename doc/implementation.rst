@@ -757,7 +757,7 @@ others are the ASAP7 platform's defaults, among them routing on M2 to M7.
        both
 
 The interface delays of ``syn/constraint.sdc`` apply to every port except
-``clk``:
+``clk`` and the gated clock outputs of ``aly_pm`` (``unit_clk``):
 
 .. list-table::
    :header-rows: 1
@@ -783,7 +783,10 @@ A minimum output delay of −50 ps requires a unit to hold its outputs for
 50 ps after the clock edge, which is the minimum input delay the receiving
 unit assumes. ``rst_n`` is timed like any other input in a unit, because it
 comes from the reset synchronizer of ``aly_top``. The false path from
-``rst_n`` applies only when the synchronizer is in the netlist. Note that
+``rst_n`` applies only when the synchronizer is in the netlist. The gated
+clocks leave ``aly_pm`` as clocks of the units they feed, so they carry no
+data delay, and their skew must be balanced when ``aly_top`` is built. Note
+that
 the input delays are referred to the ideal clock, while the unit's own flops
 see the propagated clock, so input hold is checked with the full clock
 insertion delay against it. The flow repairs this with hold buffers on the
