@@ -923,6 +923,17 @@ row was measured by a one-off OpenSTA script on that layout, and a clean
 ``scripts/pnr.sh`` run of ``aly_pm`` with the current SDC has not been
 made.
 
+``aly_cfg`` of the large build did not finish
+(``scripts/pnr.sh large build/pnr/large aly_cfg``). Up to global route it
+was clean: 15,922 cells with its two ``fakeram7_256x32`` macros, 3,069 µm²
+at 45% utilization, no global-route overflow, and no setup or hold
+violation on the estimated wires after the repair of 919 hold buffers. The
+detailed router left 3,261 violations after its first iteration, most of
+them end-of-line keep-out and spacing on M2, and then stopped at the
+6,000,000 kB memory limit (5.75 GB peak) in its second iteration, after 40
+minutes. The unit therefore fails. You can run it again with a higher
+``ALY_PNR_MEMORY_KB`` on a machine with memory to spare.
+
 The netlist reset check passed for ``aly_pm`` and ``aly_cfg`` of the large
 build (``dv/netlist/run.sh``), and failed for both with ``rst_n`` held high,
 as it should.
@@ -938,8 +949,7 @@ The following have not been run:
    * - item
      - state
    * - ``aly_cfg``, large build
-     - place and route started, still in detailed route at the end of the
-       session
+     - stopped in detailed route (see below)
    * - ``aly_wr``, ``aly_rd``, ``aly_llr``, ``aly_lin``, ``aly_idft``,
        ``aly_white``, large build
      - not run, for lack of time; ``aly_rd``, ``aly_llr`` and ``aly_lin``
