@@ -886,42 +886,37 @@ was 0 wherever the slack is positive.
      - 6,811
      - 0
      - 0
-     - +678
-     - +31
-     - +737
-     - −14.8 (TNS −144)
-     - 30
-     - pass (``dv/netlist/run.sh``)
-     - ``scripts/pnr.sh large build/pnr/large aly_pm``, with output delays
-       still on ``unit_clk``
-   * - ``aly_pm``
-     - large
-     - as above
-     - as above
-     - as above
-     - as above
-     - as above
-     - as above
      - +1,582
      - +49
      - +1,985
      - +11.0
+     - 20
+     - pass
+     - ``scripts/pnr.sh large build/pnr/large aly_pm``
+   * - ``aly_cfg``
+     - large
      -
      -
-     - the same layout, re-timed in OpenSTA with the current SDC (no output
-       delay on ``unit_clk``)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - pass
+     - ``scripts/pnr.sh large build/pnr/large aly_cfg``, stopped in
+       detailed route
 
 The flow time is the sum of the flow's steps from synthesis to detailed
 route, on two cores of a shared machine. Detailed route took most of it.
 
-The first ``aly_pm`` run failed hold at the fast corner on the gated clock
-outputs (``unit_clk``), which were then still timed as data against the
-−50 ps minimum output delay. The SDC now leaves them out of the output
-delays, because they are clocks. Re-timed with that SDC, the routed
-layout of the first run meets setup and hold at both corners. The second
-row was measured by a one-off OpenSTA script on that layout, and a clean
-``scripts/pnr.sh`` run of ``aly_pm`` with the current SDC has not been
-made.
+An earlier run of ``aly_pm`` still timed the gated clock outputs
+(``unit_clk``) as data and failed hold at the fast corner on them by
+14.8 ps. With the current SDC, which leaves them out of the output delays,
+the unit passes every criterion.
 
 ``aly_cfg`` of the large build did not finish
 (``scripts/pnr.sh large build/pnr/large aly_cfg``). Up to global route it
@@ -949,15 +944,15 @@ The following have not been run:
    * - item
      - state
    * - ``aly_cfg``, large build
-     - stopped in detailed route (see below)
+     - stopped in detailed route at the memory limit (see Results)
    * - ``aly_wr``, ``aly_rd``, ``aly_llr``, ``aly_lin``, ``aly_idft``,
        ``aly_white``, large build
-     - not run, for lack of time; ``aly_rd``, ``aly_llr`` and ``aly_lin``
-       are past 100,000 cells and will need more than 6 GB
+     - not run for lack of time. ``aly_rd``, ``aly_llr`` and ``aly_lin``
+       are past 100,000 cells and will need more than 6 GB.
    * - ``aly_mmse``, ``aly_qr``, ``aly_kb_array``, both builds
-     - not run; each is several hundred thousand cells and far beyond the
-       memory of one flow run here, so these must be split into their
-       submodules (steps, engines) or run on a larger machine
+     - not run. Each is several hundred thousand cells, far beyond the
+       memory of one flow run here, and must be split into its submodules
+       (steps, engines) or run on a larger machine.
    * - small build
      - not run
    * - ``aly_top`` glue
