@@ -929,9 +929,11 @@ them end-of-line keep-out and spacing on M2, and then stopped at the
 minutes. The unit therefore fails. You can run it again with a higher
 ``ALY_PNR_MEMORY_KB`` on a machine with memory to spare.
 
-The netlist reset check passed for ``aly_pm`` and ``aly_cfg`` of the large
-build (``dv/netlist/run.sh``), and failed for both with ``rst_n`` held high,
-as it should.
+The netlist reset check passed for ``aly_pm``, ``aly_cfg`` and ``aly_wr``
+of the large build (``dv/netlist/run.sh``), and failed for all three with
+``rst_n`` held high, as it should. ``aly_wr`` was synthesized by the flow's
+``synth`` target for this check only (26,633 cells, 4,431 µm², 12
+``fakeregfile_32x46`` macros) and has not been placed.
 
 Not run
 ~~~~~~~
