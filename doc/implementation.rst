@@ -181,12 +181,15 @@ The macros of the large build outside ``aly_kb_array`` are:
 
 The RAMs of the K-best engines are listed in ``units/aly_kb.rst``.
 
-The platform provides LEF and Liberty views of these macros but no
-simulation model, and the flow needs none. The wrappers assume that a macro
-holds its read data while it is not read, that a one-port macro holds it
-through a write, and that a register file returns the old data when one
-address is read and written in the same cycle. The behavioural model in the
-wrappers does the same.
+The wrappers assume that a macro holds its read data while it is not
+read, that a one-port macro holds it through a write, and that a register
+file returns the old data when one address is read and written in the same
+cycle. The behavioural model in the wrappers does the same. The platform's
+Verilog models of these macros do not: they drive X on a cycle without a
+read and OR the write data into the old word. They are placeholders for
+the flow, so before tape-out the real macros must be checked against these
+assumptions. The netlist reset check uses its own models
+(``dv/netlist/aly_macro_models.v``) for the same reason.
 
 Results
 ~~~~~~~
