@@ -267,7 +267,7 @@ with ``DFTS_EN`` = 1.
      - 0
      - 0
      - +760
-     - ``scripts/synth.sh large build/syn/large aly_pm``
+     - ``scripts/synth.sh large build/syn/large aly_pm``, on an earlier version; the synthesis step of ``scripts/pnr.sh`` gives 5,805 cells and 725 µm² on the current RTL
    * - ``aly_qr``
      - large
      - 1,097,575
@@ -380,8 +380,9 @@ with ``DFTS_EN`` = 1.
 The ``aly_idft`` flop bits are the Yosys ``stat -width`` count of
 ``units/aly_idft.rst``, and the ``aly_white`` flop bits the count of
 ``units/aly_white.rst``, not flop cells of the netlist. Every unit in the table meets the 3.0 ns clock at the slow corner, so no
-RTL has been changed for timing, and the SDC holds no exception besides the
-reset input. The worst path of ``aly_qr`` lies in step 0, and the run took
+RTL has been changed for timing. The SDC holds two exceptions, the reset
+input of ``aly_top`` and the gated clock outputs of ``aly_pm``, each with
+its reason (Place and route). The worst path of ``aly_qr`` lies in step 0, and the run took
 136 minutes, most of it in ABC on the rotator and the four steps.
 
 The units below have not finished synthesis. Their flop bits come from the

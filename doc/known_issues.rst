@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` (``scripts/pnr.sh``) places and routes each unit on its own, because both builds are far past 40,000 cells. Only ``aly_pm`` of the large build has been run to the end, and it passes (every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners). ``aly_cfg`` ran out of memory in detailed route at the 6 GB limit. The other units and the small build have not been run, and ``aly_mmse``, ``aly_qr`` and ``aly_kb_array`` will need to be split or a larger machine. The glue of ``aly_top`` is not routed. ``make pnr`` therefore fails.
+     - ``make pnr`` (``scripts/pnr.sh``) places and routes each unit on its own, because both builds are far past 40,000 cells. Only ``aly_pm`` of the large build has been run to the end, and it passes (every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners). ``aly_cfg`` ran out of memory in detailed route at the 6 GB limit. The other units and the small build have not been run, and ``aly_mmse``, ``aly_qr`` and ``aly_kb_array`` will need splitting or a larger machine. The glue of ``aly_top`` is not routed. ``make pnr`` therefore fails.
    * - netlist checks
      - The synthesized netlists of ``aly_pm``, ``aly_cfg`` and ``aly_wr`` leave reset from X in Icarus with every control output known (``dv/netlist/run.sh``). The other units' netlists have not been checked, and no top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
