@@ -76,7 +76,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - A gated engine whose held ready reads high accepts a vector on an edge it never sees.
      - high
      - Every input ready is ANDed with the registered open state of the unit's gate, and a gate never closes while its unit is busy or woken.
-     - aly_pm checker in every simulation; job_light_load, pm_gates, job_reconfig and pm_quiesce at the top level; kb_gated (engine behind a modelled gate with single vectors) and idft_gate; all tests run with test_en low
+     - aly_pm checker in every simulation; job_light_load, pm_gates, job_reconfig and pm_quiesce at the top level; kb_gated (engine behind a modelled gate with single vectors), idft_gate and qr_gate (aly_qr behind a modelled gate, with pauses inside channel groups, which found that aly_qr's busy was low while a group was partly collected); all tests run with test_en low
    * - R13
      - The augmented metric adds ‖x‖², so a 16-QAM bit can get the wrong sign and the list's best entry can differ from the linear decision.
      - high
