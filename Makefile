@@ -13,12 +13,27 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
 # lint each shipped build with Verilator and slang
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# check every listed source against the Verible default format
+FORMAT_FILES = $(sort $(shell grep -hv '^-f' rtl/large.f rtl/small.f rtl/checkers.f))
+
+lint-format:
+	@echo "lint: verible-verilog-format --verify, $(words $(FORMAT_FILES)) files"
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@failed=""; \
+	for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file || failed="$$failed $$file"; \
+	done; \
+	if [ -n "$$failed" ]; then \
+	  echo "lint: not in Verible format:$$failed"; \
+	  exit 1; \
+	fi
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator -Wall, $* build"

@@ -6,8 +6,8 @@ module aly_activity_counter #(
     parameter logic [TERMS-1:0][31:0] COPIES = '0,
     parameter int unsigned COUNT_W = 8
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
+    input logic                          clk,
+    input logic                          rst_n,
     input logic [TERMS-1:0][COUNT_W-1:0] count
 );
 
@@ -49,8 +49,13 @@ module aly_activity_counter #(
   for (genvar term = 0; term < TERMS; term++) begin : g_term
     a_count_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count[term]) <= COPIES[term])
-    else $error("aly_activity_counter: term %0d loads %0d of %0d registers", term, count[term],
-                COPIES[term]);
+    else
+      $error(
+          "aly_activity_counter: term %0d loads %0d of %0d registers",
+          term,
+          count[term],
+          COPIES[term]
+      );
   end
 
   assign flop_bits = FLOP_BITS;

@@ -8,9 +8,9 @@ bind aly_fifo aly_activity_counter #(
     .WIDTH ({32'(WIDTH), 32'(PTR_W), 32'(PTR_W), 32'(COUNT_W)}),
     .COPIES({32'(DEPTH), 32'(1), 32'(1), 32'(1)})
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({8'(push), 8'(push), 8'(pop), 8'(push != pop)})
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count({8'(push), 8'(push), 8'(pop), 8'(push != pop)})
 );
 
 // Arrays over 4,096 bits are RAM macros on ASAP7 and hold no flops.
@@ -19,14 +19,16 @@ bind aly_ram_1r1w aly_activity_counter #(
     .WIDTH ({32'(WIDTH), 32'(WIDTH)}),
     .COPIES({32'((DEPTH * WIDTH <= 4096) ? DEPTH : 0), 32'((DEPTH * WIDTH <= 4096) ? 1 : 0)})
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (1'b1),
-    .count      ({8'((DEPTH * WIDTH <= 4096) && write_enable), 8'((DEPTH * WIDTH <= 4096) && read_enable)})
+    .clk(clk),
+    .rst_n(1'b1),
+    .count({
+      8'((DEPTH * WIDTH <= 4096) && write_enable), 8'((DEPTH * WIDTH <= 4096) && read_enable)
+    })
 );
 
 bind aly_rsqrt aly_activity_counter #(
-    .TERMS (6),
-    .WIDTH ({
+    .TERMS(6),
+    .WIDTH({
       32'(5),
       32'(MANT_IN_W + aly_pkg::ARITH_EXP_W),
       32'(SEED_W + MANT_IN_W + aly_pkg::ARITH_EXP_W),
@@ -36,14 +38,14 @@ bind aly_rsqrt aly_activity_counter #(
     }),
     .COPIES({32'(1), 32'(1), 32'(1), 32'(1), 32'(1), 32'(1)})
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({8'(1), 8'(in_valid), 8'(valid_q[0]), 8'(valid_q[1]), 8'(valid_q[2]), 8'(valid_q[3])})
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count({8'(1), 8'(in_valid), 8'(valid_q[0]), 8'(valid_q[1]), 8'(valid_q[2]), 8'(valid_q[3])})
 );
 
 bind aly_qr_front aly_activity_counter #(
-    .TERMS (12),
-    .WIDTH ({
+    .TERMS(12),
+    .WIDTH({
       32'(NUM_ANTENNAS * $bits(aly_pkg::sample_cplx_t)),
       32'($bits(group_tag_t)),
       32'(1),
@@ -72,9 +74,9 @@ bind aly_qr_front aly_activity_counter #(
       32'(1)
     })
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .count({
       8'(in_fire && !rd_qr_chan_item.hdr.marker),
       8'(in_close),
       8'((in_close && !write_sel_q) || (stream_last && !read_sel_q))
@@ -96,8 +98,8 @@ bind aly_qr_front aly_activity_counter #(
 // row, projections and slot enables are never read, so synthesis removes
 // them and they are not counted here.
 bind aly_qr_step aly_activity_counter #(
-    .TERMS (25),
-    .WIDTH ({
+    .TERMS(25),
+    .WIDTH({
       32'(2 + WORKING),
       32'(aly_qr_pkg::BEAT_ROWS * aly_qr_pkg::PROD_W),
       32'(2 * aly_qr_pkg::BEAT_ROWS * aly_qr_pkg::PROD_W),
@@ -111,10 +113,14 @@ bind aly_qr_step aly_activity_counter #(
       32'(2),
       32'(1 + ((WORKING > 1) ? WORKING : 0)),
       32'(1),
-      32'(SLOT_W + aly_pkg::RSQRT_IN_W + ((WORKING > 1) ? REMAIN : 0) * $bits(aly_qr_pkg::gram_cplx_t)),
+      32'(SLOT_W + aly_pkg::RSQRT_IN_W + ((WORKING > 1) ? REMAIN : 0) * $bits(
+          aly_qr_pkg::gram_cplx_t
+      )),
       32'(2 * aly_pkg::RSQRT_LATENCY),
       32'(XPROD_W + 2 * ((WORKING > 1) ? REMAIN : 0) * GPROD_W + aly_pkg::RSQRT_MANT_W + 5 + aly_pkg::INV_W + SLOT_W),
-      32'(aly_pkg::TRI_W + ((WORKING > 1) ? REMAIN : 0) * $bits(aly_qr_pkg::proj_cplx_t) + aly_pkg::RSQRT_MANT_W + 5 + aly_pkg::INV_W + SLOT_W),
+      32'(aly_pkg::TRI_W + ((WORKING > 1) ? REMAIN : 0) * $bits(
+          aly_qr_pkg::proj_cplx_t
+      ) + aly_pkg::RSQRT_MANT_W + 5 + aly_pkg::INV_W + SLOT_W),
       32'(2),
       32'(1),
       32'(1),
@@ -152,9 +158,9 @@ bind aly_qr_step aly_activity_counter #(
       32'(1)
     })
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .count({
       8'(in_valid && in_first),
       in_valid ? 8'($countones(in_slot_en)) : 8'(0),
       in_valid ? 8'($countones(in_slot_en) * ($countones(in_slot_en) - 1) / 2) : 8'(0),
@@ -186,12 +192,14 @@ bind aly_qr_step aly_activity_counter #(
 // Besides the registers of the one-column step, the last-beat flags of the
 // last step are not counted, because aly_qr_result takes no last flag.
 bind aly_qr_update aly_activity_counter #(
-    .TERMS (25),
-    .WIDTH ({
+    .TERMS(25),
+    .WIDTH({
       32'((STEP + 1 < NUM_LAYERS) ? 3 : 2),
       32'(1),
       32'(1 + ((WORKING > 1) ? WORKING : 0)),
-      32'(aly_pkg::RSQRT_MANT_W + 5 + ((WORKING > 1) ? SLOT_W + REMAIN * $bits(aly_qr_pkg::proj_cplx_t) : 0)),
+      32'(aly_pkg::RSQRT_MANT_W + 5 + ((WORKING > 1) ? SLOT_W + REMAIN * $bits(
+          aly_qr_pkg::proj_cplx_t
+      ) : 0)),
       32'(2 * aly_qr_pkg::BEAT_ROWS * QPROD_W),
       32'(5 + ((WORKING > 1) ? SLOT_W + REMAIN * $bits(aly_qr_pkg::proj_cplx_t) : 0)),
       32'(aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::work_cplx_t)),
@@ -204,7 +212,9 @@ bind aly_qr_update aly_activity_counter #(
       32'((STEP + 1 < NUM_LAYERS) ? 3 : 2),
       32'(1),
       32'(1 + ((WORKING > 1) ? WORKING : 0)),
-      32'(2 * aly_qr_pkg::BEAT_ROWS * RQ_W + aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::work_cplx_t)),
+      32'(2 * aly_qr_pkg::BEAT_ROWS * RQ_W + aly_qr_pkg::BEAT_ROWS * $bits(
+          aly_qr_pkg::work_cplx_t
+      )),
       32'(aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::work_cplx_t)),
       32'(aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::work_cplx_t)),
       32'((STEP + 1 < NUM_LAYERS) ? 3 : 2),
@@ -242,24 +252,26 @@ bind aly_qr_update aly_activity_counter #(
       32'(1)
     })
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .count({
       8'(1),
       8'(in_valid),
       8'(in_first),
       8'(in_first && in_active),
       8'(u0_valid_q && u0_active_q),
       8'(u0_valid_q && u0_first_q && u0_active_q),
-      u0_valid_q ? 8'((WORKING > 1) ? $countones(u0_slot_en_q) : 0)
-          + (u0_ant_q ? 8'(NUM_LAYERS - WORKING) : 8'(0)) : 8'(0),
+      u0_valid_q ? 8'((WORKING > 1) ? $countones(
+          u0_slot_en_q
+      ) : 0) + (u0_ant_q ? 8'(NUM_LAYERS - WORKING) : 8'(0)) : 8'(0),
       8'(1),
       8'(u0_valid_q),
       8'(u0_valid_q && u0_first_q),
       8'(u1_valid_q && u1_active_q),
       8'(u1_valid_q && u1_first_q && u1_active_q),
-      u1_valid_q ? 8'((WORKING > 1) ? $countones(u1_slot_en_q) : 0)
-          + (u1_ant_q ? 8'(NUM_LAYERS - WORKING) : 8'(0)) : 8'(0),
+      u1_valid_q ? 8'((WORKING > 1) ? $countones(
+          u1_slot_en_q
+      ) : 0) + (u1_ant_q ? 8'(NUM_LAYERS - WORKING) : 8'(0)) : 8'(0),
       8'(1),
       8'(u1_valid_q),
       8'(u1_valid_q && u1_first_q),
@@ -276,8 +288,8 @@ bind aly_qr_update aly_activity_counter #(
 );
 
 bind aly_qr_result aly_activity_counter #(
-    .TERMS (10),
-    .WIDTH ({
+    .TERMS(10),
+    .WIDTH({
       32'($bits(aly_qr_pkg::qr_tri_t)),
       32'(aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::qvec_cplx_t)),
       32'(BEAT_W),
@@ -302,12 +314,15 @@ bind aly_qr_result aly_activity_counter #(
       32'(1)
     })
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .count({
       8'(in_valid && in_first),
-      !in_valid ? 8'(0) : in_first ? 8'($countones(in_present)) :
-          collecting_q ? 8'($countones(present_q)) : 8'(0),
+      !in_valid ? 8'(0) : in_first ? 8'($countones(
+          in_present
+      )) : collecting_q ? 8'($countones(
+          present_q
+      )) : 8'(0),
       8'((in_valid && in_first && !(in_meta.hdr.marker || ANT_BEATS == 1))
           || (in_valid && !in_first && collecting_q && beat_q != BEAT_W'(ANT_BEATS - 1))),
       8'(in_valid && (in_first || (collecting_q && beat_q == BEAT_W'(ANT_BEATS - 1)))),
@@ -321,8 +336,8 @@ bind aly_qr_result aly_activity_counter #(
 );
 
 bind aly_qr_rotate aly_activity_counter #(
-    .TERMS (16),
-    .WIDTH ({
+    .TERMS(16),
+    .WIDTH({
       32'(1),
       32'(COUNT_W),
       32'(1),
@@ -359,9 +374,9 @@ bind aly_qr_rotate aly_activity_counter #(
       32'(NUM_CTX)
     })
 ) u_activity (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count      ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .count({
       8'((accept_rotate && group_end) || (a_valid_q && a_rotate_q && a_second_q && a_release_q)),
       8'((accept_rotate && (group_end || !in_job.mode_dfts)) || discard
           || (accept_pass && (in_qr || in_pass))),

@@ -1,7 +1,7 @@
 // RAM wrapper checker
 
 module aly_ram_checker #(
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic              clk,

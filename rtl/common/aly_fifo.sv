@@ -1,8 +1,8 @@
 // Flop FIFO with valid/ready ports
 
 module aly_fifo #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,

@@ -159,9 +159,9 @@ package aly_pkg;
 
   // descriptor encodings
   typedef enum logic [1:0] {
-    MOD_QPSK = 2'd0,
-    MOD_16QAM = 2'd1,
-    MOD_64QAM = 2'd2,
+    MOD_QPSK   = 2'd0,
+    MOD_16QAM  = 2'd1,
+    MOD_64QAM  = 2'd2,
     MOD_256QAM = 2'd3
   } mod_e;
 
@@ -173,9 +173,9 @@ package aly_pkg;
   } kbest_e;
 
   typedef enum logic [1:0] {
-    GRAN_2 = 2'd0,
-    GRAN_4 = 2'd1,
-    GRAN_6 = 2'd2,
+    GRAN_2  = 2'd0,
+    GRAN_4  = 2'd1,
+    GRAN_6  = 2'd2,
     GRAN_12 = 2'd3
   } gran_e;
 
@@ -412,9 +412,9 @@ package aly_pkg;
 
   function automatic logic [3:0] gran_size(gran_e gran);
     case (gran)
-      GRAN_2: return 4'd2;
-      GRAN_4: return 4'd4;
-      GRAN_6: return 4'd6;
+      GRAN_2:  return 4'd2;
+      GRAN_4:  return 4'd4;
+      GRAN_6:  return 4'd6;
       default: return 4'd12;
     endcase
   endfunction
