@@ -45,6 +45,9 @@ rtl/mmse/aly_mmse_apply.sv
 rtl/mmse/aly_mmse_finish.sv
 rtl/mmse/aly_mmse_ginv.sv
 rtl/mmse/aly_mmse_gram.sv
+rtl/mmse/aly_mmse_step_scale.sv
+rtl/mmse/aly_mmse_step_lanes.sv
+rtl/mmse/aly_mmse_step_update.sv
 rtl/mmse/aly_mmse_step.sv
 rtl/lin/aly_lin.sv
 rtl/kb/aly_kb.sv

@@ -31,3 +31,5 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_mmse.sv" -match "*finish_layers*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_mmse.sv" -match "*tag_push*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_mmse.sv" -match "*ginv_done*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_mmse.sv" -match "*ginv_pop*"
+// A step scales only the pivot row and the inverse column of the state.
+lint_off -rule UNUSEDSIGNAL -file "*aly_mmse_step_scale.sv" -match "*state_in*"

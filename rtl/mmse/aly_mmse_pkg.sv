@@ -25,12 +25,40 @@ package aly_mmse_pkg;
   localparam int unsigned FINISH_LATENCY = 8;
   localparam int unsigned GROUP_INTERVAL = 6;
 
+  // Cholesky step update ops and their lane slots
+  localparam int unsigned STEP_LANE_LIMIT = 16;
+  localparam int unsigned STEP_SLOT_W = $clog2(GROUP_INTERVAL + 1);
+  localparam int unsigned STEP_LANE_W = $clog2(STEP_LANE_LIMIT + 1);
+
+  typedef enum logic [2:0] {
+    OP_DIAG,
+    OP_OFF_RE,
+    OP_OFF_IM,
+    OP_NACC_RE,
+    OP_NACC_IM,
+    OP_PIVOT
+  } step_op_kind_e;
+
+  typedef struct packed {
+    step_op_kind_e kind;
+    logic [LAYER_W-1:0] row;
+    logic [LAYER_W-1:0] col;
+  } step_op_t;
+
+  typedef struct packed {
+    logic placed;
+    logic [STEP_SLOT_W-1:0] slot;
+    logic [STEP_LANE_W-1:0] lane;
+  } step_place_t;
+
   typedef logic signed [GRAM_W-1:0] gram_t;
   typedef logic signed [CHOL_W-1:0] chol_t;
   typedef logic signed [NACC_W-1:0] nacc_t;
   typedef logic signed [VINV_W-1:0] vinv_t;
   typedef logic signed [WEIGHT_W-1:0] weight_t;
   typedef logic signed [PROJ_W-1:0] proj_t;
+
+  typedef logic signed [VINV_W+CHOL_W-1:0] lane_product_t;
 
   typedef struct packed {
     gram_t re;
