@@ -51,8 +51,16 @@ Structure
      - column registers, two inner-product units, Gram matrix, capture of
        a finished matrix into the first step
    * - ``aly_mmse_step``
-     - one Cholesky step with its own ``aly_rsqrt``, instantiated once per
-       layer of the build
+     - one Cholesky step, instantiated once per layer of the build, with its
+       own ``aly_rsqrt``, the step tokens and the update schedule
+   * - ``aly_mmse_step_scale``
+     - scaling of the pivot row and the inverse column by the root, with
+       one or two multipliers shared by the entries
+   * - ``aly_mmse_step_lanes``
+     - operand selection and the complex product lanes of the Schur and
+       inverse updates
+   * - ``aly_mmse_step_update``
+     - carried columns of the state, their updates and the output state
    * - ``aly_mmse_finish``
      - diagonal of G^−1, bias, four ``aly_recip`` for the gain, weights B
        at one antenna pair per cycle
