@@ -426,8 +426,8 @@ and four antennas. Its result FIFO (9 × 619 bits) takes 14
 Multipliers
 ~~~~~~~~~~~
 
-The census of ``scripts/synth.sh`` counts 1,384 multipliers in the large
-build (141 of them in ``aly_idft`` and ``aly_white``) and 335 in the small
+The census of ``scripts/synth.sh`` counts 1,385 multipliers in the large
+build (142 of them in ``aly_idft`` and ``aly_white``) and 335 in the small
 build, after ``wreduce``
 (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build> <work>``). A multiplier by a
 constant is folded before the count. The table lists the large build's
@@ -531,9 +531,9 @@ in ``aly_qr`` and ``aly_mmse``, one RE per 2 cycles in the RE paths.
      - whitening of the samples, the high and low factor halves sharing one set
      - 1/2 (multi-layer) or 1 (single-layer)
    * - ``aly_white``
-     - 18
+     - 19
      - 3 × 32 to 20 × 15
-     - solver multiply-accumulate, one ``aly_rsqrt`` and one ``aly_recip``, and small index products
+     - solver multiply-accumulate, one ``aly_rsqrt`` and one ``aly_recip``, and small index products (one more since the solver split, a 3-bit index product that Yosys no longer merges across the two modules)
      - once per symbol
    * - ``aly_qr``
      - 120
