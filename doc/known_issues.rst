@@ -38,7 +38,13 @@ Targets
 Failing tests
 -------------
 
-No test or mutant fails, so ``dv/known_failures.txt`` is empty.
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``make coverage``, lines
+     - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met). The shortfall is mostly in ``aly_mmse`` (77.9%) and ``aly_white`` (88.6%), whose new submodules hold combinational blocks that loop over constant operation tables. Verilator 5.052 unrolls such a block and counts its lines once, at time 0, before the testbench clears the counts at reset, so a block that runs on every cycle reads as never run. A one-module example built with ``--coverage-line`` showed the same: its looping ``always_comb`` block read 0 after seven clocked updates, while a block without the loop read 7. The blocks are not excluded, because each would need its own reason checked line by line.
 
 Weaknesses
 ----------
@@ -79,7 +85,7 @@ Weaknesses
    * - seed rule proof
      - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1) and ``kb_seed_list``. Two steps that join them, that nothing overwrites a list head between its write and its read and that a forward between levels always finds a free store, are checked in simulation only. Larger K and layer counts were not run.
    * - line coverage and its exclusions
-     - ``make coverage`` reaches 90% of lines only with the 21 function exclusions of ``dv/coverage/exclusions.tsv``, each with its reason (88.4% without them). Verilator 5.052 does not count some ``always_comb`` blocks that do run (the carry selection of ``aly_mmse_step``, the cursor functions of ``aly_white_cursor``). Their cause is not known and they are not excluded, so they count as missed.
+     - ``make coverage`` counts 21 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions evaluated only at elaboration, or called only from continuous assignments, which Verilator counts once before reset). Without them the line figure would be about 2.5 points lower.
    * - interface rules without a top-level check
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - aly_qr pass-through of jobs without QR
