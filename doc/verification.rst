@@ -3393,15 +3393,12 @@ corners are data values that the comparison with the model checks. The
 Results
 ~~~~~~~
 
-The figures below are the output of ``make coverage`` on the coverage of
-every run that ``make test`` makes: 120 top-level runs of the large build,
-74 of the small build and 122 unit runs, all passing. They were taken on
-this branch with ``dv/tb/top/build.sh``, ``dv/tb/top/run_tests.sh`` and
-``dv/tb/run_unit_tests.sh`` run one suite at a time with ``ALY_COVERAGE=1``
-and ``ALY_BUILD_JOBS=2``, and the suites merged as ``scripts/run_tests.sh``
-merges them. They were measured before the latest changes to
-``aly_mmse_step``, ``aly_white`` and the unit tests of both builds, so run
-``make coverage`` for the current figures.
+The figures below are the output of ``make coverage`` in the CI run of
+``.ci/run`` on a fresh clone, over every run that ``make test`` made there:
+145 top-level runs of the large build, 99 of the small build and 147 unit
+runs, all passing. The CI run's own coverage step stopped on an exclusion
+that named a function moved to another file. With that row corrected,
+``make coverage`` was run again on the same data.
 
 .. list-table::
    :header-rows: 1
@@ -3428,8 +3425,8 @@ merges them. They were measured before the latest changes to
      - 235 of 259, 90.7%
      - 109 of 129, 84.5%
    * - ``mmse``
-     - 717 of 865, 82.9%
-     - 294 of 338, 87.0%
+     - 751 of 964, 77.9%
+     - 303 of 350, 86.6%
    * - ``pm``
      - 151 of 151, 100.0%
      - 88 of 88, 100.0%
@@ -3440,25 +3437,26 @@ merges them. They were measured before the latest changes to
      - 539 of 568, 94.9%
      - 265 of 274, 96.7%
    * - ``white``
-     - 712 of 779, 91.4%
-     - 299 of 326, 91.7%
+     - 772 of 871, 88.6%
+     - 323 of 349, 92.6%
    * - ``wr``
      - 240 of 269, 89.2%
      - 140 of 140, 100.0%
    * - total
-     - 5,306 of 5,834, 90.9%
-     - 2,391 of 2,522, 94.8%
+     - 5,400 of 6,025, 89.6%
+     - 2,424 of 2,557, 94.8%
 
-All 41 cover points were hit, and the target passed. Without the
-exclusions the totals are 88.4% of 5,999 lines and 93.8% of 2,550
-branches, so the line figure meets 90% only with them. The 236 points that
-remain missed are listed in ``build/coverage/missed.txt``. 87 of them are
-inside functions, among them the saturation arms of the rounding functions,
-and the largest group outside functions is 36 points of ``aly_mmse_step``.
-Some missed points are in code that plainly runs, such as the carry
-selection ``always_comb`` of ``aly_mmse_step`` and the cursor functions of
-``aly_white_cursor``, so Verilator does not count every block. They are not
-excluded, because the cause is not known yet.
+All 41 cover points were hit and branches meet 90%, but lines miss it, so
+``make coverage`` reports ``coverage lines`` as a known failure. The 271
+points that remain missed are listed in ``build/coverage/missed.txt``. Many
+are in combinational blocks that loop over constant operation tables, as
+in the submodules of ``aly_mmse_step`` and the solver store and cursor of
+``aly_white``. Verilator 5.052 unrolls such a block and counts it once, at
+time 0, before the counts are cleared at reset, so a block that runs on
+every cycle reads as never run. A one-module example shows it: an
+``always_comb`` block with a constant loop and a case read 0 after seven
+clocked updates, and a block without the loop read 7. These blocks are
+not excluded, because each would need its reason checked line by line.
 
 Run time
 ~~~~~~~~
