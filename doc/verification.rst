@@ -3545,11 +3545,9 @@ named in ``dv/known_failures.txt``.
      - M01, M02, M05, M06, M07, M08, M09, M11, M12, M13, M14, M16, M17,
        M18, M20, M21, M22, M24, M25, M26, M27, M28, M29, M30, M31
    * - proved equivalent
-     - M10, M15
+     - M10, M15, M32
    * - waived
      - M03 (unreachable in the shipped builds), M04 (see below)
-   * - survived, listed as a known issue
-     - M32
 
 A run of ``.ci/run`` in a fresh clone with an empty HOME on 8 cores took
 18 minutes 27 seconds: 103 s for lint and elaboration, 439 s for ``make
