@@ -376,11 +376,34 @@ with ``DFTS_EN`` = 1.
      - 58
      - +858
      - the flow's ``synth`` target with ``ALY_TOP=aly_white``, then OpenSTA (``units/aly_white.rst``)
+   * - ``aly_kb``, one engine
+     - large
+     - 1,352,451
+     - 188,809
+     - 125,909
+     - 66
+     - 232
+     - −1,639
+     - ``scripts/synth.sh large build/syn/large aly_kb``
+
+One K-best engine of the large build misses the clock by 1,639 ps. The
+failing paths, 1,164 endpoints in levels 0 to 4, all run along one
+combinational chain that starts at the engine's phase register, enters
+level 7 and passes through every level down to the selection pointer of
+level 0. A level launches a slot only when the next level reports a free
+store (``down_slot_free``), and a level's own report (``up_slot_free``)
+counts a store as free early when the slot's list is ending, which
+includes a list launched in the same cycle. The decision therefore ripples
+back through all eight levels of a 4-layer engine at about 400 ps per
+level. The small build's engine has four levels and meets the clock
+(+1,249 ps). The chain must be cut in the RTL, so that each level decides
+from registered state of the next one, and this has not been done yet. The run took 158 minutes on
+2 cores.
 
 The ``aly_idft`` flop bits are the Yosys ``stat -width`` count of
 ``units/aly_idft.rst``, and the ``aly_white`` flop bits the count of
-``units/aly_white.rst``, not flop cells of the netlist. Every unit in the table meets the 3.0 ns clock at the slow corner, so no
-RTL has been changed for timing. The SDC holds two exceptions, the reset
+``units/aly_white.rst``, not flop cells of the netlist. Every unit in the table except ``aly_kb`` of the large build meets the
+3.0 ns clock at the slow corner, and no RTL has been changed for timing. The SDC holds two exceptions, the reset
 input of ``aly_top`` and the gated clock outputs of ``aly_pm``, each with
 its reason (Place and route). The worst path of ``aly_qr`` lies in step 0, and the run took
 136 minutes, most of it in ABC on the rotator and the four steps.
@@ -416,7 +439,7 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - 261,778
      - 134
      - 464
-     - started with this version, not finished
+     - not finished after three and a half hours; its two engines are synthesized one at a time as ``aly_kb`` (above), and its dispatcher and collector are not synthesized
 
 The small build's ``aly_mmse`` FIFOs store only the lanes of two layers
 and four antennas. Its result FIFO (9 × 619 bits) takes 14
