@@ -3542,23 +3542,31 @@ named in ``dv/known_failures.txt``.
    * - result
      - mutants
    * - killed
-     - M01, M02, M05, M06, M07, M08, M09, M11, M12, M13, M14, M16, M17,
-       M18, M20, M21, M22, M24, M25, M26, M27, M28, M29, M30, M31
+     - M01, M02, M03, M05, M06, M07, M08, M09, M11, M12, M13, M14, M16,
+       M17, M18, M20, M21, M22, M24, M25, M26, M27, M28, M29, M30, M31
    * - proved equivalent
      - M10, M15, M32
    * - waived
-     - M03 (unreachable in the shipped builds), M04 (see below)
+     - M04 (see below)
+
+M03 was waived while neither build could run a DFT-spread job. Since the
+large build runs them, ``dfts_lte_two_codewords`` kills it: its LTE-A
+4 × 1,200 job sits exactly at the DFT-spread load limit, and the mutant
+rejects it with field code 8 (``scripts/mutant_one.sh M03``, 364 s).
 
 A run of ``.ci/run`` in a fresh clone with an empty HOME on 8 cores took
-18 minutes 27 seconds: 103 s for lint and elaboration, 439 s for ``make
-test`` (338 passed, 0 failed, no known failures) and 558 s for ``make
-mutants`` (25 killed, 2 proved equivalent, 2 waived, 1 known survivor).
-Two synthesis runs and a second CI run on two of the cores ran beside it,
-so an idle machine will be faster. That second run, pinned to 2 cores with
-``taskset -c 6,7`` and sharing them with the other work, passed in 51
-minutes 56 seconds: 131 s for lint and elaboration, 1,607 s for ``make
-test`` and 1,373 s for ``make mutants``. Both are well inside the CI limit
-of 120 minutes.
+22 minutes 27 seconds: 91 s for lint and elaboration, 601 s for ``make
+test`` (413 passed, 0 failed), 1 s for ``make coverage`` (lines a known
+failure), 66 s for ``make formal`` (6 proofs passed) and 582 s for ``make
+mutants`` (25 killed, 3 proved equivalent, 2 waived). M03 was still waived
+in that run; it has since been moved to a killing test, checked alone with
+``scripts/mutant_one.sh``. Two synthesis runs on two of the cores ran
+beside it, so an idle machine will be faster. On 2 cores the CI was last
+measured before coverage and formal were added, at 51 minutes 56 seconds
+(``taskset -c 6,7``, sharing the cores with other work). Coverage made the
+test builds and runs about a third slower on 8 cores, so a 2-core run is
+expected near 70 minutes, inside the CI limit of 120 minutes, but that has
+not been measured.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
