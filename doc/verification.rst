@@ -3563,10 +3563,11 @@ in that run; it has since been moved to a killing test, checked alone with
 ``scripts/mutant_one.sh``. Two synthesis runs on two of the cores ran
 beside it, so an idle machine will be faster. On 2 cores the CI was last
 measured before coverage and formal were added, at 51 minutes 56 seconds
-(``taskset -c 6,7``, sharing the cores with other work). Coverage made the
-test builds and runs about a third slower on 8 cores, so a 2-core run is
-expected near 70 minutes, inside the CI limit of 120 minutes, but that has
-not been measured.
+(``taskset -c 6,7``, sharing the cores with other work). Since then ``make
+test`` has grown from 439 s to 601 s on 8 cores, with coverage counting
+and 75 more runs, and ``make formal`` has been added. A 2-core run has not
+been measured since, so its margin under the CI limit of 120 minutes is
+not known.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
