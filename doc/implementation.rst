@@ -376,6 +376,15 @@ with ``DFTS_EN`` = 1.
      - 58
      - +858
      - the flow's ``synth`` target with ``ALY_TOP=aly_white``, then OpenSTA (``units/aly_white.rst``)
+   * - ``aly_mmse``
+     - large
+     - 1,317,896
+     - 168,069
+     - 39,216
+     - 84
+     - 354
+     - +240
+     - ``scripts/synth.sh large build/syn/large aly_mmse``, with the shared Cholesky steps, before their absent-layer hold, the FIFO packing and the split of the step
    * - ``aly_kb``, one engine
      - large
      - 1,352,451
@@ -397,8 +406,14 @@ includes a list launched in the same cycle. The decision therefore ripples
 back through all eight levels of a 4-layer engine at about 400 ps per
 level. The small build's engine has four levels and meets the clock
 (+1,249 ps). The chain must be cut in the RTL, so that each level decides
-from registered state of the next one, and this has not been done yet. The run took 158 minutes on
-2 cores.
+from registered state of the next one, and this has not been done yet. The
+run took 158 minutes on 2 cores.
+
+The large build's ``aly_mmse`` meets the clock with +240 ps. Its worst path
+ends at the input of the result FIFO's register files, and the run took 185
+minutes on 2 cores. It was run on the version with the shared Cholesky
+steps, before their absent-layer hold, the FIFO packing and the split of
+the step, which the census shows leave its multipliers unchanged.
 
 The ``aly_idft`` flop bits are the Yosys ``stat -width`` count of
 ``units/aly_idft.rst``, and the ``aly_white`` flop bits the count of
@@ -422,12 +437,6 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - macros
      - multipliers
      - state
-   * - ``aly_mmse``
-     - large
-     - 40,011
-     - 84
-     - 354
-     - stopped after 58 minutes in the ABC mapping of ``aly_mmse_apply`` before the Cholesky steps were shared, not rerun since
    * - ``aly_mmse``
      - small
      - 17,795
