@@ -4,6 +4,7 @@ rtl/checkers/aly_fifo_checker.sv
 rtl/checkers/aly_idft_checker.sv
 rtl/checkers/aly_kb_array_checker.sv
 rtl/checkers/aly_kb_checker.sv
+rtl/checkers/aly_kb_tree_order_pkg.sv
 rtl/checkers/aly_kb_level_checker.sv
 rtl/checkers/aly_kb_list_checker.sv
 rtl/checkers/aly_kb_order_checker.sv

@@ -196,8 +196,8 @@ for unit in arith qr qr_small kb kb_small idft mmse mmse_small white; do
     qr_small) build qr_small qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" \
       dv/tb/qr/tb_qr.cpp -GNUM_LAYERS=2 -GNUM_ANTENNAS=4 \
       -CFLAGS "-DTB_NUM_LAYERS=2 -DTB_NUM_ANTENNAS=4" ;;
-    kb) build kb kb kb "aly_kb_level_checker aly_kb_array_checker aly_kb_prep_checker aly_kb_order_checker aly_kb_list_checker" dv/tb/kb/tb_kb.cpp ;;
-    kb_small) build kb_small kb kb "aly_kb_level_checker aly_kb_array_checker aly_kb_prep_checker aly_kb_order_checker aly_kb_list_checker" dv/tb/kb/tb_kb.cpp \
+    kb) build kb kb kb "aly_kb_tree_order_pkg aly_kb_level_checker aly_kb_array_checker aly_kb_prep_checker aly_kb_order_checker aly_kb_list_checker" dv/tb/kb/tb_kb.cpp ;;
+    kb_small) build kb_small kb kb "aly_kb_tree_order_pkg aly_kb_level_checker aly_kb_array_checker aly_kb_prep_checker aly_kb_order_checker aly_kb_list_checker" dv/tb/kb/tb_kb.cpp \
       -GNUM_LAYERS=2 -GKBEST_MAX=8 -CFLAGS "-DTB_NUM_LAYERS=2 -DTB_KBEST_MAX=8 -DTB_NUM_ANTENNAS=4" ;;
     idft) build idft idft idft "" dv/tb/idft/tb_idft.cpp ;;
     mmse) build mmse mmse mmse "aly_mmse_gram_checker aly_mmse_finish_checker aly_mmse_apply_checker aly_mmse_ginv_checker aly_mmse_step_checker aly_mmse_step_bind" dv/tb/mmse/tb_mmse.cpp ;;

@@ -22,3 +22,5 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*flop_bits*
 lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*enable_bits_q*"
 // The rotator checker reads only the layer count of each job context.
 lint_off -rule UNUSEDSIGNAL -file "*aly_qr_rotate_checker.sv" -match "*cfg_all_job*"
+// The tie index of a tree candidate reads only its parent rank and child bit.
+lint_off -rule UNUSEDSIGNAL -file "*aly_kb_tree_order_pkg.sv" -match "*cand*"

@@ -3,6 +3,7 @@
 module aly_kb_merge_formal
   import aly_pkg::*;
   import aly_kb_pkg::*;
+  import aly_kb_tree_order_pkg::*;
 #(
     parameter int unsigned PARENTS = 4,
     parameter bit ALWAYS_LOADED = 1'b0
@@ -39,67 +40,10 @@ module aly_kb_merge_formal
       .out_pair    (out_pair)
   );
 
-  // candidate 2p + s is child s of parent p, so the index order is the tie order
-  function automatic kb_cand_t leaf_cand(kb_pair_t [K_MAX-1:0] leaf, rank_t parent, logic second);
-    return second ? leaf[parent].second : leaf[parent].first;
-  endfunction
-
-  function automatic logic [RANK_W:0] cand_index(kb_cand_t cand);
-    return {cand.parent, cand.second};
-  endfunction
-
-  // key order: distance, then parent rank, then child rank
-  function automatic logic key_less(kb_cand_t left, kb_cand_t right);
-    return left.distance < right.distance ||
-        (left.distance == right.distance && cand_index(left) < cand_index(right));
-  endfunction
-
-  // A pair is the top two of the leaves when each winner is a leaf, the
-  // second differs from the first, and no other valid leaf has a smaller key
-  // than the winner it could replace. A missing winner means no leaf is left.
-  function automatic logic is_top_two(kb_pair_t pair, kb_pair_t [K_MAX-1:0] leaf);
-    logic good;
-    kb_cand_t cand;
-    good = 1'b1;
-    if (pair.first.valid) begin
-      good &= leaf_cand(leaf, pair.first.parent, pair.first.second) == pair.first;
-    end
-    if (pair.second.valid) begin
-      good &= pair.first.valid && cand_index(pair.second) != cand_index(pair.first);
-      good &= leaf_cand(leaf, pair.second.parent, pair.second.second) == pair.second;
-    end
-    for (int unsigned i = 0; i < 2 * K_MAX; i++) begin
-      cand = leaf_cand(leaf, rank_t'(i / 2), i % 2 == 1);
-      if (cand.valid) begin
-        good &= pair.first.valid && !key_less(cand, pair.first);
-        if ((RANK_W + 1)'(i) != cand_index(pair.first)) begin
-          good &= pair.second.valid && !key_less(cand, pair.second);
-        end
-      end
-    end
-    return good;
-  endfunction
-
-  // The level feeds each parent's next two children in order, labelled with
-  // the parent's rank, and holds at most K parents, the survivors of the
-  // level above.
-  function automatic logic leaf_legal(kb_pair_t [K_MAX-1:0] leaf);
-    logic legal;
-    legal = 1'b1;
-    for (int unsigned p = 0; p < K_MAX; p++) begin
-      legal &= !leaf[p].first.valid || (leaf[p].first.parent == rank_t'(p) && !leaf[p].first.second);
-      legal &= !leaf[p].second.valid || (leaf[p].second.parent == rank_t'(p) && leaf[p].second.second);
-      legal &= !leaf[p].second.valid ||
-          (leaf[p].first.valid && leaf[p].first.distance <= leaf[p].second.distance);
-      legal &= p < PARENTS || (!leaf[p].first.valid && !leaf[p].second.valid);
-    end
-    return legal;
-  endfunction
-
   // Load the tree on every cycle when asked to. Without held results every
   // state is set by the last two inputs, which keeps k-induction short.
   always_comb begin
-    assume (leaf_legal(in_leaf));
+    assume (leaf_legal(in_leaf, PARENTS));
     if (ALWAYS_LOADED) begin
       assume (run && in_valid);
     end
@@ -153,7 +97,7 @@ module aly_kb_merge_formal
   // The lemmas below make the proof inductive. While a result is held the
   // leaves it came from were legal, and the tree output is their top two.
   a_held_legal :
-  assert property (@(posedge clk) !final_valid || leaf_legal(leaf_q));
+  assert property (@(posedge clk) !final_valid || leaf_legal(leaf_q, PARENTS));
 
   a_final_top_two :
   assert property (@(posedge clk) !final_valid || is_top_two(u_merge.final_best, leaf_q));
