@@ -31,7 +31,9 @@ module aly_kb
   logic freeze_q;
   logic freeze_next;
   logic run;
-  slot_t phase_q;
+  // Each level runs one phase ahead of the level above it, so a level has
+  // launched a slot by the cycle the level above asks it for a store there.
+  slot_t phase_q[LEVELS];
   slot_t in_slot_q;
   vector_id_t in_id_q;
   logic id_free;
@@ -73,17 +75,21 @@ module aly_kb
   // advance freeze, phase, input slot and vector id
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q <= 1'b0;
+      live_q   <= 1'b0;
       freeze_q <= 1'b0;
-      phase_q <= '0;
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        phase_q[level] <= slot_t'(level % SLOTS);
+      end
       in_slot_q <= '0;
       in_id_q <= '0;
       in_flight_q <= '0;
     end else begin
       live_q   <= 1'b1;
       freeze_q <= freeze_next;
-      if (run) begin
-        phase_q <= (phase_q == slot_t'(SLOTS - 1)) ? '0 : phase_q + 1'b1;
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        if (run) begin
+          phase_q[level] <= (phase_q[level] == slot_t'(SLOTS - 1)) ? '0 : phase_q[level] + 1'b1;
+        end
       end
       if (accept) begin
         in_slot_q <= (in_slot_q == slot_t'(SLOTS - 1)) ? '0 : in_slot_q + 1'b1;
@@ -141,7 +147,7 @@ module aly_kb
         .clk               (clk),
         .rst_n             (rst_n),
         .run               (run),
-        .phase             (phase_q),
+        .phase             (phase_q[level]),
         .row_write         (row_write),
         .row_write_id      (row_write_id),
         .row_write_data    (ROW_BITS'(row_write_data[level])),

@@ -592,16 +592,17 @@ module aly_kb_level
   end
 
   // A store can be reserved while its selection still runs, provided that
-  // selection ends before the first new parent leaves the expansion. The
-  // upstream level launches the same slot on the same phase, so two turns
-  // or fewer are left exactly when four or fewer survivors are.
+  // selection ends before the first new parent leaves the expansion. This
+  // level launches a slot one cycle before the upstream level does, so two
+  // turns or fewer are left exactly when four or fewer survivors are. The
+  // free flags use registered state only, so no launch waits on another
+  // level's launch in the same cycle.
   logic [SLOTS-1:0] ending;
 
   always_comb begin
     busy = |active_q;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      ending[slot] = (active_q[slot] && 32'(target_q[slot]) <= 32'(emitted_q[slot]) + EARLY_LEFT)
-          || (launch && launch_slot == slot_t'(slot) && 32'(launch_target) <= EARLY_LEFT);
+      ending[slot] = active_q[slot] && 32'(target_q[slot]) <= 32'(emitted_q[slot]) + EARLY_LEFT;
       up_slot_free[slot] = occupancy_q[slot] < OCCUPANCY_W'(LEVEL_STORES)
           || (EARLY_RESERVE && occupancy_q[slot] == OCCUPANCY_W'(LEVEL_STORES) && ending[slot]);
       busy = busy || occupancy_q[slot] != '0;
