@@ -27,6 +27,10 @@ module aly_kb_level_checker
     input logic                        merge_final_valid,
     input count_t                      emitted_next,
     input count_t                      target_q         [SLOTS],
+    input count_t                      emitted_q        [SLOTS],
+    input slot_t                       phase,
+    input logic                        up_reserve_valid,
+    input slot_t                       up_reserve_slot,
     input logic     [             1:0] expand_lane_valid,
     input slot_t                       expand_slot,
     input logic     [     STORE_W-1:0] expand_store,
@@ -88,6 +92,8 @@ module aly_kb_level_checker
   // a path RAM this small is built of flops
   localparam bit PATH_FLOPS = PATH_DEPTH * WORD_BITS <= 4096;
   localparam int unsigned PATH_COPIES = (PARENTS > 1) ? 2 : 1;
+  // survivors left at most for an early reservation, as in the level
+  localparam int unsigned EARLY_RESERVE_LEFT = 4;
 
   function automatic int unsigned ones(logic [1:0] lanes);
     return 32'(lanes[0]) + 32'(lanes[1]);
@@ -252,6 +258,34 @@ module aly_kb_level_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(occupancy_q[slot]) <= LEVEL_STORES + 32'(EARLY_RESERVE))
     else $error("aly_kb_level: more vectors than stores");
+  end
+
+  // Free stores follow registered state, so the upstream level asks on a
+  // phase at which this level has already launched the slot. A reservation
+  // arrives one cycle after the upstream launch, with the phase one further on.
+  if (LEVEL != 0) begin : g_reserve
+    logic [SLOTS-1:0] ending_q;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (run) begin
+          ending_q[slot] <= active_q[slot]
+              && 32'(target_q[slot]) <= 32'(emitted_q[slot]) + EARLY_RESERVE_LEFT;
+        end
+      end
+    end
+
+    a_reserve_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        run && up_reserve_valid |-> 32'(up_reserve_slot) == (32'(phase) + SLOTS - 1) % SLOTS)
+    else $error("aly_kb_level: reservation out of step with the level's phase");
+
+    // a full slot takes a reservation only for a selection already running
+    a_reserve_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        run && up_reserve_valid && 32'(occupancy_q[up_reserve_slot]) == LEVEL_STORES
+        |-> EARLY_RESERVE && ending_q[up_reserve_slot] && active_q[up_reserve_slot])
+    else $error("aly_kb_level: early reservation without a selection that was ending");
   end
 
   a_busy_holds :
