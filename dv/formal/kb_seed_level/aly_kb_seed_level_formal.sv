@@ -91,7 +91,7 @@ module aly_kb_seed_level_formal
       .busy              (busy)
   );
 
-  // every level turns on the engine's common phase
+  // the level turns on its own phase, whatever its offset in the engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
