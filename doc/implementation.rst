@@ -395,19 +395,32 @@ with ``DFTS_EN`` = 1.
      - −1,639
      - ``scripts/synth.sh large build/syn/large aly_kb``
 
-One K-best engine of the large build misses the clock by 1,639 ps. The
-failing paths, 1,164 endpoints in levels 0 to 4, all run along one
-combinational chain that starts at the engine's phase register, enters
-level 7 and passes through every level down to the selection pointer of
+One K-best engine of the large build missed the clock by 1,639 ps. The
+failing paths, 1,164 endpoints in levels 0 to 4, all ran along one
+combinational chain that started at the engine's phase register, entered
+level 7 and passed through every level down to the selection pointer of
 level 0. A level launches a slot only when the next level reports a free
 store (``down_slot_free``), and a level's own report (``up_slot_free``)
-counts a store as free early when the slot's list is ending, which
-includes a list launched in the same cycle. The decision therefore ripples
+counted a store as free early when the slot's list was ending, which
+included a list launched in the same cycle. The decision therefore rippled
 back through all eight levels of a 4-layer engine at about 400 ps per
 level. The small build's engine has four levels and meets the clock
-(+1,249 ps). The chain must be cut in the RTL, so that each level decides
-from registered state of the next one, and this has not been done yet. The
-run took 158 minutes on 2 cores.
+(+1,249 ps). The run took 158 minutes on 2 cores.
+
+The chain has since been cut. Each level now runs one phase ahead of the
+level above it and reports a free store from registered state only
+(``units/aly_kb.rst``), so a launch depends on registers of the next level
+and not on its launch. The engine has not been synthesized again, and the
+row above still gives the result from before the change.
+
+The cut was checked on the large engine with Yosys. The engine was read
+with ``read_slang -DALY_ASAP7 --no-implicit-memories`` and top ``aly_kb``
+from the same file list as the flop count in ``units/aly_kb.rst``, then
+``proc; flatten; opt_clean``. For every level ℓ the combinational input
+cone of its ``launch`` (``select w:g_level?ℓ?.u_level.launch %cie*``) and
+of its ``up_slot_free`` was intersected with the ``launch`` of every other
+level. Every intersection is empty. The same commands on the RTL before the
+change find the other levels' launches in the cones, so the check can fail.
 
 The large build's ``aly_mmse`` meets the clock with +240 ps. Its worst path
 ends at the input of the result FIFO's register files, and the run took 185

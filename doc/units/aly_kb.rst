@@ -95,13 +95,15 @@ different K, layer count and modulation can follow each other without a
 gap. The unit test kb_throughput (``dv/tb/run_unit_tests.sh kb_throughput``)
 measured 2.000, 4.000 and 8.000 cycles per 4-layer list at K = 4, 8 and 16,
 and 2.000 and 4.000 cycles per 2-layer list at K = 4 and 8 with the small
-build's parameters.
+build's parameters. The 4-layer figures were measured again at commit
+aa4c028, after the levels were given their own phases, with the same
+result.
 
 Reset
 ~~~~~
 
 ``rst_n`` clears every slot, store and pipeline valid, the freeze, the
-vector id and the output queue. Datapath registers and RAMs are not reset
+vector id and the output queue, and sets the phase of level ℓ to ℓ mod 5. Datapath registers and RAMs are not reset
 and are never read before they are loaded. During reset ``disp_kb_ready``, ``kb_coll_valid`` and
 ``busy`` are low. Ready stays low until the first rising edge of ``clk``
 after ``rst_n`` rises and is high after it, so a vector offered from the
@@ -253,13 +255,25 @@ next two children, so both survivors of a turn can come from one parent.
 The parents that gave survivors get their next children in the same turn,
 which keeps every parent's pair filled.
 
-Every level launches a slot on the same phase, and the upstream level
-reserves a store when it launches. A level with both stores of a slot in
-use still takes a reservation when the selecting vector has at most 4
-survivors to go. That selection ends two turns later, about five cycles
-before the first parent of the new vector leaves the expansion, so the new
-vector can reuse its store. Without this the upstream level could not run a
-vector ahead and the rate would fall below one vector every K/2 cycles.
+Each level has its own phase register and runs one phase ahead of the
+level above it, so a slot's turn in level ℓ + 1 comes one cycle before its
+turn in level ℓ. The upstream level reserves a store when it launches, and
+it launches only if the next level reports a free store in that slot
+(``up_slot_free``). A level reports a free store from its registered state
+alone, when the slot holds fewer vectors than stores, or when both stores
+are in use and the selecting vector has at most 4 survivors to go. The
+report therefore never depends on a launch in the same cycle, and no
+launch decision passes through another level's.
+
+The early reservation keeps the rate. When the level above asks, a vector
+that completed in this level in time has already been launched one cycle
+before, and it counts as selecting. Its selection ends within two turns,
+about six cycles before the first parent of the new vector leaves the
+expansion, so the new vector can reuse its store. Without the early
+reservation the upstream level could not run a vector ahead and the rate
+would fall below one vector every K/2 cycles. The stagger costs no rate at
+K = 4, 8 or 16 (see Rate), so no third store and no registered free count
+are needed.
 
 The list stage notes each vector's id per slot and writes the survivors of
 the last level into a list RAM at the vector's id modulo 32, a word per
@@ -290,7 +304,7 @@ Storage
      - 412,840
      - 0
    * - this design
-     - 132,749
+     - 132,770
      - 440,192
 
 The flop bits are measured with aly_kb as top, from the repository root.
@@ -308,9 +322,10 @@ flop cells and counts the macros::
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/kb_stat.txt
 
-It printed 132,749 flop bits and 66 macros. The previous design, which had
-no RAM in the engine, gave 412,840 flop bits with the same read_slang,
-proc, opt_clean, wreduce and stat steps. Without ``-DALY_ASAP7`` the wrappers'
+It printed 132,770 flop bits and 66 macros at commit aa4c028, 21 more than
+the 132,749 before each level was given its own 3-bit phase register. The
+previous design, which had no RAM in the engine, gave 412,840 flop bits
+with the same read_slang, proc, opt_clean, wreduce and stat steps. Without ``-DALY_ASAP7`` the wrappers'
 behavioural models count as flops. The RAMs of one engine are:
 
 .. list-table::
@@ -530,7 +545,11 @@ that every list is in key order with invalid entries zero, that busy is
 high while any level holds a vector, that no slot holds more vectors than
 its stores and one early reservation, that parents are never written into a
 complete or selecting store and arrive in pairs starting at an even rank,
-that every turn finds a survivor and emits them in key order, that the
+that every turn finds a survivor and emits them in key order, that a
+reservation arrives one phase after the level's own launch of the slot
+(``a_reserve_phase``), that a full slot takes a reservation only for a
+selection that was already running with at most 4 survivors left on the
+cycle the level above asked (``a_reserve_early``), that the
 operand registers of a level stay unchanged while it handles a vector with
 an absent layer there, that each rot item meets the lin item of the same
 RE, and that every engine list belongs to the record at the head of the
@@ -567,8 +586,8 @@ edge of the engine's clock after reset it adds the width of every register
 whose load enable is high, and it holds ``FLOP_BITS``, the sum of the
 declared widths of the same registers. With ``ALY_ACTIVITY`` defined it
 reports both as unit ``aly_kb<ENGINE>`` through ``aly_activity_report`` from
-a ``final`` block. ``FLOP_BITS`` is 133,644 in the large build, 0.7 % above
-the Yosys count of 132,749 under `Storage`_, because it counts declared
+a ``final`` block. ``FLOP_BITS`` is 133,665 in the large build, 0.7 % above
+the Yosys count of 132,770 under `Storage`_, because it counts declared
 widths, including register bits that are constant or never read and that
 synthesis removes.
 The flop-based level 0 path RAM and the aly_fifo of the list stage are
