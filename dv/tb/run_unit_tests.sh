@@ -10,12 +10,13 @@ passed=0
 failed=0
 
 # ALY_COVERAGE=1 counts lines, branches and cover points of every build. The
-# cold code that registers the points is left unoptimized, as in
-# dv/tb/top/build.sh, and the rest is compiled at -O2 as without coverage.
+# cold code that registers the points is left unoptimized, and always_comb
+# blocks are kept whole, as in dv/tb/top/build.sh. The rest is compiled at
+# -O2 as without coverage.
 coverage=""
 optimize="-O2"
 if [ "${ALY_COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2"
+  coverage="--coverage-line --coverage-user -fno-split dv/coverage/scope.vlt -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2"
   optimize=""
   mkdir -p "$out/coverage"
   rm -f "$out/coverage"/*.dat

@@ -45,7 +45,11 @@ make_options=""
 mkdir -p "$out"
 rm -f "$out/coverage.stamp"
 if [ "${ALY_COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user dv/coverage/scope.vlt"
+  # Keep every always_comb block whole (-fno-split). Verilator 5.052 splits a
+  # block without run-time branches into its statements, and the line
+  # counter, which reads no signal, then runs only in the evaluation at time
+  # 0, before the counts are cleared at reset.
+  coverage="--coverage-line --coverage-user -fno-split dv/coverage/scope.vlt"
   touch "$out/coverage.stamp"
 
   # Leave the cold code unoptimized, because gcc spends over 15 minutes on
