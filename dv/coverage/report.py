@@ -89,13 +89,17 @@ def main():
     parser.add_argument("--exclusions", default=os.path.join(HERE, "exclusions.tsv"))
     parser.add_argument("--cover-points", default=os.path.join(HERE, "cover_points.tsv"))
     parser.add_argument("--missed", help="write the missed lines and branches here")
+    parser.add_argument("--totals", metavar="LABEL",
+                        help="print only the totals, under this label, and pass")
     args = parser.parse_args()
+    brief = args.totals is not None
 
     # merge every run
     points = {}
     for path in args.data:
         parse_dat(path, points)
-    print(f"coverage: {len(args.data)} data files merged")
+    if not brief:
+        print(f"coverage: {len(args.data)} data files merged")
 
     # keep the RTL outside the checkers
     rtl = {ident: entry for ident, entry in points.items()
@@ -108,7 +112,8 @@ def main():
     # drop the excluded points, each exclusion with its reason
     failures = []
     exclusions = read_table(args.exclusions, 3)
-    print("coverage: exclusions")
+    if not brief:
+        print("coverage: exclusions")
     for path, scope, reason in exclusions:
         wanted = exclusion_lines(path, scope)
         matched = [ident for ident in rtl if ident[0] == path
@@ -116,6 +121,8 @@ def main():
         for ident in matched:
             del rtl[ident]
         plural = "" if len(matched) == 1 else "s"
+        if brief:
+            continue
         print(f"  {path} {scope}: {len(matched)} point{plural}, {reason}")
         if not matched:
             print(f"coverage: FAIL: exclusion {path} {scope} matches no point")
@@ -138,32 +145,43 @@ def main():
         if not hit:
             missed.append(f"{path}:{line}: {kind} {label}")
 
-    print("coverage: lines and branches of rtl/ by folder")
-    print(f"  {'folder':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    rows = []
     totals = [0, 0, 0, 0]
     for folder in sorted(set(line_hits) | set(branches)):
         line_hit = sum(line_hits[folder].values())
         line_total = len(line_hits[folder])
         branch_hit, branch_total = branches[folder]
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
-        print(f"  {folder:<8} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total):>6.1f}"
-              f" {branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total):>6.1f}")
+        rows.append((folder, line_hit, line_total, branch_hit, branch_total))
+    rows.append(("total", *totals))
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
-    print(f"  {'total':<8} {totals[0]:>7}/{totals[1]:<7} {line_percent:>6.1f}"
-          f" {totals[2]:>7}/{totals[3]:<7} {branch_percent:>6.1f}")
-    if args.missed:
-        with open(args.missed, "w", encoding="utf-8") as listing:
-            listing.write("\n".join(missed) + "\n")
-        print(f"coverage: {len(missed)} missed points listed in {args.missed}")
 
     # cover points of the test plan, summed over instances and builds
     user = collections.Counter()
     for ident, entry in points.items():
         if ident[3] == "user":
             user[ident[4]] += entry["count"]
+    plan = read_table(args.cover_points, 2)
+    if brief:
+        reached = sum(1 for name, _ in plan if user[name] > 0)
+        print(f"coverage: {args.totals}: lines {line_percent:.1f}% ({totals[0]}/{totals[1]}),"
+              f" branches {branch_percent:.1f}% ({totals[2]}/{totals[3]}),"
+              f" {reached} of {len(plan)} cover points")
+        return 0
+
+    print("coverage: lines and branches of rtl/ by folder")
+    print(f"  {'folder':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    for folder, line_hit, line_total, branch_hit, branch_total in rows:
+        print(f"  {folder:<8} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total):>6.1f}"
+              f" {branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total):>6.1f}")
+    if args.missed:
+        with open(args.missed, "w", encoding="utf-8") as listing:
+            listing.write("\n".join(missed) + "\n")
+        print(f"coverage: {len(missed)} missed points listed in {args.missed}")
+
     print("coverage: cover points of the test plan")
-    for name, test in read_table(args.cover_points, 2):
+    for name, test in plan:
         if name not in user:
             state = "MISSED, not in the data"
         elif user[name] == 0:
