@@ -44,7 +44,7 @@ Failing tests
    * - test
      - reason
    * - ``make coverage``, lines
-     - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met). The shortfall is mostly in ``aly_mmse`` (77.9%) and ``aly_white`` (88.6%), whose new submodules hold combinational blocks that loop over constant operation tables. Verilator 5.052 unrolls such a block and counts its lines once, at time 0, before the testbench clears the counts at reset, so a block that runs on every cycle reads as never run. A one-module example built with ``--coverage-line`` showed the same: its looping ``always_comb`` block read 0 after seven clocked updates, while a block without the loop read 7. The blocks are not excluded, because each would need its own reason checked line by line.
+     - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met), measured before the coverage builds kept ``always_comb`` blocks whole. Verilator 5.052 had split the blocks of the ``aly_mmse_step`` submodules and the ``aly_white`` solver, which loop over constant tables, so their line counters ran only at time 0, before the counts are cleared at reset. The coverage builds now use ``-fno-split`` (``verification.rst``, Code coverage), but ``make coverage`` has not yet been run on a complete ``make test`` with it.
 
 Weaknesses
 ----------
@@ -85,7 +85,9 @@ Weaknesses
    * - seed rule proof
      - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1) and ``kb_seed_list``. Two steps that join them, that nothing overwrites a list head between its write and its read and that a forward between levels always finds a free store, are checked in simulation only. Larger K and layer counts were not run.
    * - line coverage and its exclusions
-     - ``make coverage`` counts 21 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions evaluated only at elaboration, or called only from continuous assignments, which Verilator counts once before reset). Without them the line figure would be about 2.5 points lower.
+     - ``make coverage`` counts 17 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions that Verilator evaluates only at elaboration). The four functions called from continuous assignments or folded per loop index are counted again, because the coverage builds reach them at run time.
+   * - line counts of combinational blocks
+     - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - CI time on 2 cores

@@ -3189,6 +3189,42 @@ does.
      - the cover points that must be hit, with the test of the test plan that
        aims at each
 
+The coverage builds are verilated with ``-fno-split``, which keeps every
+``always_comb`` block whole. Without it, Verilator 5.052 splits a block that
+has no branch left at run time into its single statements, as the
+Verilator issue "Block splitting alters side effects" describes. The line
+counter of the block reads no signal, so it lands in a process of its own
+that runs only in the evaluation at time 0, and the block reads as never
+run once the counts are cleared at reset. Blocks that loop over a constant
+table, such as those of the ``aly_mmse_step`` submodules and the
+``aly_white`` solver, are the main case, because the loop and its case or
+``if`` on table entries are folded away. The bodies of functions called
+from continuous assignments (``path_addr``, ``list_addr``, ``slot_used``)
+and of ``pivot_early`` were lost in the same way, and they are counted and
+reached now, so they are no longer excluded. A one-module example clocked
+seven times after the counts were cleared shows the effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``always_comb`` block of the example
+     - count without ``-fno-split``
+     - count with ``-fno-split``
+   * - loop of four over a constant table
+     - 0 (body 0)
+     - 7 (body 28)
+   * - one assignment
+     - 0
+     - 7
+   * - one ``if`` on a register bit
+     - 7
+     - 7
+
+``-fno-split`` also leaves some false combinational loops that splitting
+would have removed, which Verilator reports as UNOPTFLAT and settles by
+evaluating the loop again. The builds without
+coverage (``make mutants``) still split.
+
 Running
 ~~~~~~~
 
@@ -3197,9 +3233,10 @@ and ``dv/tb/run_unit_tests.sh`` unless you set it to 0. You can also pass it
 to either script yourself. ``make coverage`` uses the coverage that ``make
 test`` left in ``build/test/coverage`` and runs ``make test`` first if there
 is none, so in CI it only merges and reports. It prints the passing runs of
-each suite, the exclusions with the number of points each removes, the
-lines and branches of every folder of ``rtl/`` (checkers left out) and in
-total, and every cover point with its test and count.
+each suite, the totals of each build's top-level runs on their own, the
+exclusions with the number of points each removes, the lines and branches
+of every folder of ``rtl/`` (checkers left out) and in total, and every
+cover point with its test and count.
 
 A line counts as covered when a block that contains it ran. A branch is an
 arm of an ``if``, ``case`` or ``?:``, including an ``if`` without ``else``,
@@ -3209,8 +3246,11 @@ covered. Code that no build elaborates, such as the macro branch of the RAM
 wrappers without ``ALY_ASAP7``, has no points and is in neither count.
 
 The target fails when lines or branches are below 90%, when a cover point
-was never hit or is absent from the data, when a suite left no coverage, or
-when an exclusion matches no point. A failure named in
+was never hit or is absent from the data, when a suite left no coverage or
+its merged file is missing, or when an exclusion matches no point. The 90%
+applies to the merged count of both builds, because the requirement sets
+it for the RTL as a whole. The totals of each build's top-level runs are
+printed for information and do not fail the target. A failure named in
 ``dv/known_failures.txt`` as ``coverage lines``, ``coverage branches`` or
 ``coverage <cover point>`` is printed as a known failure and does not fail
 the target.
@@ -3240,29 +3280,15 @@ behavioural models.
    * - ``rtl/lin/aly_lin.sv``
      - ``build_pair_rom``, ``pam_value``
      - evaluated at elaboration for the constant table of nearest points
-   * - ``rtl/mmse/aly_mmse_step.sv``
+   * - ``rtl/mmse/aly_mmse_step.sv``, ``rtl/mmse/aly_mmse_step_scale.sv``
      - ``op_count``, ``op_list``, ``lanes_needed``, ``schedule``,
        ``op_ready``, ``entry_ready``, ``row_ready``, ``inv_ready``,
-       ``max_of``, ``op_phases``, ``op_final``, ``value_flags``,
-       ``value_index``
+       ``max_of``, ``op_phases``, ``op_final``, and in the second file
+       ``value_flags``, ``value_index``
      - evaluated at elaboration for the constant operation schedule
-   * - ``rtl/mmse/aly_mmse_step.sv``
-     - ``pivot_early``
-     - called with loop constants only, so every call is folded at
-       elaboration
    * - ``rtl/kb/aly_kb_pkg.sv``
      - ``row_width``, ``path_width``
      - evaluated at elaboration for RAM widths
-   * - ``rtl/kb/aly_kb_level.sv``, ``rtl/kb/aly_kb_list.sv``,
-       ``rtl/llr/aly_llr.sv``
-     - ``path_addr``, ``list_addr``, ``slot_used``
-     - called only from continuous assignments and port connections
-
-Verilator 5.052 counts the body of a function that a continuous assignment
-calls only in the initial evaluation, which comes before the counts are
-cleared at reset. A small example with a function called from an
-``assign`` and another from an ``always_ff`` over 10 cycles gave counts of 1
-and 9.
 
 Cover points
 ~~~~~~~~~~~~
@@ -3449,14 +3475,16 @@ that named a function moved to another file. With that row corrected,
 All 41 cover points were hit and branches meet 90%, but lines miss it, so
 ``make coverage`` reports ``coverage lines`` as a known failure. The 271
 points that remain missed are listed in ``build/coverage/missed.txt``. Many
-are in combinational blocks that loop over constant operation tables, as
-in the submodules of ``aly_mmse_step`` and the solver store and cursor of
-``aly_white``. Verilator 5.052 unrolls such a block and counts it once, at
-time 0, before the counts are cleared at reset, so a block that runs on
-every cycle reads as never run. A one-module example shows it: an
-``always_comb`` block with a constant loop and a case read 0 after seven
-clocked updates, and a block without the loop read 7. These blocks are
-not excluded, because each would need its reason checked line by line.
+are in the ``always_comb`` blocks of the ``aly_mmse_step`` submodules and
+of the solver store and cursor of ``aly_white``, whose line counters ran
+only at time 0 because Verilator had split the blocks.
+
+These figures were measured before the coverage builds were verilated with
+``-fno-split`` and before the exclusions of ``path_addr``, ``list_addr``,
+``slot_used`` and ``pivot_early`` were dropped. ``make coverage`` has not yet been run
+on a complete ``make test`` with that change, so the figures above stand,
+and ``coverage lines`` stays in ``dv/known_failures.txt`` until a run shows
+90% or more.
 
 Run time
 ~~~~~~~~
@@ -3467,6 +3495,8 @@ mutants. The figures below were measured on this machine with
 the load between 13 and 18 on its 8 cores, so the processor times compare
 better than the wall-clock times. The runs are those of
 ``dv/tb/top/run_tests.sh``, with the same seeds, run one after the other.
+They were measured before the coverage builds used ``-fno-split``, and the
+cost of that option has not been measured.
 
 .. list-table::
    :header-rows: 1
