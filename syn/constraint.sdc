@@ -2,12 +2,15 @@
 
 set clock_period 3000
 
-# The 600 ps maximum delays give the neighbouring unit a fifth of the cycle
-# for its clock-to-output and wire, and leave this unit 2.3 ns after
-# uncertainty. Every unit is run with the same values, so the budget holds
-# on both sides of each unit boundary.
+# Unit outputs are registered. A unit may spend 500 ps from its last flop to
+# an output port and 2,300 ps from an input port to its first flop, which
+# leaves 100 ps of the cycle after setup uncertainty for the wire between
+# them. The input delay is the driving unit's 500 ps plus the wire, and the
+# output delay the receiving unit's 2,300 ps plus the wire, so on every
+# boundary the two add up to the period.
 set input_max 600
-set output_max 600
+set output_max 2400
+set wire_max 100
 
 # The 50 ps minimum input delay is the clock-to-output of a fast-corner
 # flop in the driving unit (about 41 ps) with no logic after it. The output
@@ -38,6 +41,90 @@ set_input_delay -max $input_max -clock clk $timed_inputs
 set_input_delay -min $input_min -clock clk $timed_inputs
 set_output_delay -max $output_max -clock clk $timed_outputs
 set_output_delay -min $output_min -clock clk $timed_outputs
+
+# Ports that cannot be registered take a budget pair instead. Each pair
+# names the driving unit's output and the receiving unit's input of one
+# connection, and its two delays add up to the period.
+set port_budgets {}
+
+# The ready from aly_wr back to the engines and aly_qr passes aly_llr, the
+# collector and the dispatcher without a flop, and the readies of aly_rd
+# and aly_lin are decoded from several flops, so every driver of these
+# readies gets more than 500 ps.
+lappend port_budgets {*}{
+  aly_wr llr_wr_ready output 2100
+  aly_llr llr_wr_ready input 900
+  aly_llr array_llr_ready output 1800
+  aly_kb_collect array_llr_ready input 1200
+  aly_kb_array array_llr_ready input 1200
+  aly_kb_collect kb_coll_ready output 1300
+  aly_kb kb_coll_ready input 1700
+  aly_kb_collect disp_coll_order_ready output 1300
+  aly_kb_dispatch disp_coll_order_ready input 1700
+  aly_kb_collect disp_coll_bypass_ready output 1300
+  aly_kb_dispatch disp_coll_bypass_ready input 1700
+  aly_kb_dispatch qr_disp_ready output 1700
+  aly_kb_array qr_disp_ready output 1700
+  aly_qr qr_disp_ready input 1300
+  aly_pm qr_disp_ready input 1300
+  aly_rd cfg_rd_start_ready output 2200
+  aly_cfg cfg_rd_start_ready input 800
+  aly_lin mmse_lin_ready output 2100
+  aly_mmse mmse_lin_ready input 900
+  aly_white white_lin_ready input 900
+}
+
+# aly_pm drives every gate open signal straight from a flop, and each unit
+# ANDs it into its input readies and AXI readies, so the receiving unit
+# takes the larger share.
+lappend port_budgets {*}{
+  aly_pm unit_gate_open* output 2600
+  aly_rd gate_open input 400
+  aly_qr gate_open input 400
+  aly_mmse gate_open input 400
+  aly_idft gate_open input 400
+  aly_white gate_open input 400
+  aly_lin gate_open input 400
+  aly_kb gate_open input 400
+  aly_kb_array engine_gate_open* input 400
+  aly_llr gate_open input 400
+  aly_wr gate_open input 400
+}
+
+# The busy outputs and the credit take of aly_rd are decoded from many
+# state flops, and aly_rd passes an abort to them without a flop. aly_pm and
+# aly_cfg register them.
+lappend port_budgets {*}{
+  aly_rd busy output 1900
+  aly_pm unit_busy[0] input 1100
+  aly_lin busy output 2200
+  aly_pm unit_busy[3] input 800
+  aly_llr busy output 1900
+  aly_pm unit_busy[6] input 1100
+  aly_wr busy output 2200
+  aly_pm unit_busy[7] input 800
+  aly_rd rd_cfg_credit_take_valid output 1900
+  aly_cfg rd_cfg_credit_take_valid input 1100
+}
+
+# aly_cfg gates its AXI-Lite readies with rst_n, which comes from the last
+# flop of the reset synchronizer in aly_top through the reset tree only.
+lappend port_budgets {*}{
+  aly_cfg rst_n input 400
+}
+
+# apply the pairs of this unit
+set design [current_design]
+foreach {unit port direction delay} $port_budgets {
+  if {$unit ne $design} {
+    continue
+  }
+  if {$direction eq "output"} {
+    set_output_delay -max $delay -clock clk [get_ports $port]
+  } else {
+    set_input_delay -max $delay -clock clk [get_ports $port]
+  }
+}
 
 # In aly_top the rst_n input drives only the asynchronous pins of the reset
 # synchronizer, whose job is to absorb a release at any time, so it is not
