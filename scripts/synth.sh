@@ -8,14 +8,17 @@ shift $(($# < 2 ? $# : 2))
 root=$(cd "$(dirname "$0")/.." && pwd)
 
 # Synthesize every unit of the build unless tops are named. The K-best
-# array comes last because it takes longest. Only the large build holds the
-# DFT-spread pair.
+# array is synthesized as its dispatcher, collector and one engine, which
+# come last because the engine takes longest. Only the large build holds
+# the DFT-spread pair.
+units=(aly_cfg aly_pm aly_rd aly_wr aly_llr aly_lin aly_idft aly_white aly_mmse aly_qr
+  aly_kb_dispatch aly_kb_collect aly_kb)
 if [ $# -gt 0 ]; then
   tops=("$@")
 elif [ "$build" = large ]; then
-  tops=(aly_cfg aly_pm aly_rd aly_wr aly_llr aly_lin aly_idft aly_white aly_mmse aly_qr aly_kb_array)
+  tops=("${units[@]}")
 else
-  tops=(aly_cfg aly_pm aly_rd aly_wr aly_llr aly_lin aly_mmse aly_qr aly_kb_array)
+  tops=(aly_cfg aly_pm aly_rd aly_wr aly_llr aly_lin aly_mmse aly_qr aly_kb_dispatch aly_kb_collect aly_kb)
 fi
 
 case $build in
@@ -56,6 +59,21 @@ census() {
     python3 "$root/syn/census.py" "$reports/census.json" "$top" >"$reports/census.txt"
 }
 
+# find the netlist of a unit in the folders of earlier runs, where a later
+# folder wins, and copy its statistics
+earlier() {
+  local top=$1 reports=$2 folder
+  results=""
+  for folder in $ALY_NETLISTS; do
+    if [ -f "$folder/results/asap7/${build}_$top/base/1_2_yosys.v" ]; then
+      results=$folder/results/asap7/${build}_$top/base
+      cp "$folder/reports/asap7/${build}_$top/base/synth_stat.txt" "$reports/" 2>/dev/null
+      cp "$folder/reports/asap7/${build}_$top/base/census.txt" "$reports/" 2>/dev/null
+    fi
+  done
+  [ -n "$results" ]
+}
+
 for top in "${tops[@]}"; do
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD="$build" ALY_TOP="$top")
   results=$work/results/asap7/${build}_$top/base
@@ -63,25 +81,35 @@ for top in "${tops[@]}"; do
   mkdir -p "$reports"
   start=$(date +%s)
 
-  # multipliers and flop bits from a quick coarse pass
-  echo "synth: $build build, top $top, census"
-  if ! census "$top" "$reports"; then
-    echo "synth: census FAILED for $top, see $reports/census.log"
-    failed=$((failed + 1))
-    continue
-  fi
-  head -n 1 "$reports/census.txt"
-  [ -z "${ALY_CENSUS_ONLY:-}" ] || continue
+  # time the netlist of an earlier run if one is named, else run the flow
+  if [ -n "${ALY_NETLISTS:-}" ]; then
+    if ! earlier "$top" "$reports"; then
+      echo "synth: no netlist of $top in $ALY_NETLISTS"
+      failed=$((failed + 1))
+      continue
+    fi
+    echo "synth: $build build, top $top, netlist $results/1_2_yosys.v"
+  else
+    # multipliers and flop bits from a quick coarse pass
+    echo "synth: $build build, top $top, census"
+    if ! census "$top" "$reports"; then
+      echo "synth: census FAILED for $top, see $reports/census.log"
+      failed=$((failed + 1))
+      continue
+    fi
+    head -n 1 "$reports/census.txt"
+    [ -z "${ALY_CENSUS_ONLY:-}" ] || continue
 
-  # run the stock flow up to the synthesized database
-  echo "synth: $build build, top $top, log in $work/synth_$top.log"
-  if ! (cd "$work" && ulimit -v 12000000 && "${flow[@]}" synth) >"$work/synth_$top.log" 2>&1; then
-    echo "synth: flow FAILED for $top"
-    tail -20 "$work/synth_$top.log"
-    failed=$((failed + 1))
-    continue
+    # run the stock flow up to the synthesized database
+    echo "synth: $build build, top $top, log in $work/synth_$top.log"
+    if ! (cd "$work" && ulimit -v 12000000 && "${flow[@]}" synth) >"$work/synth_$top.log" 2>&1; then
+      echo "synth: flow FAILED for $top"
+      tail -20 "$work/synth_$top.log"
+      failed=$((failed + 1))
+      continue
+    fi
+    grep -E "Chip area|cells$" "$reports/synth_stat.txt" | tail -2 || true
   fi
-  grep -E "Chip area|cells$" "$reports/synth_stat.txt" | tail -2 || true
 
   # load the netlist at the slow corner
   libs=$(cd "$work" && "${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
@@ -180,6 +208,26 @@ TCL
   tail -n 1 "$summary"
   echo "synth: report in $reports/timing_wc.txt"
 done
+
+# Synthesize the glue of the top with every unit as a black box, then add
+# up the port figures of the units along every connection.
+if [ $# -eq 0 ]; then
+  top=aly_top
+  [ "$build" = large ] || top=aly_top_small
+  echo "synth: $build build, glue of $top, log in $work/synth_${top}_glue.log"
+  if (cd "$work" && ulimit -v 12000000 && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    ALY_BUILD="$build" ALY_TOP="$top" ALY_BLACKBOXES="${units[*]}" \
+    "results/asap7/${build}_${top}_glue/base/1_2_yosys.v") >"$work/synth_${top}_glue.log" 2>&1; then
+    grep -E "cells$" "$work/reports/asap7/${build}_${top}_glue/base/synth_stat.txt" | head -1
+  else
+    echo "synth: glue FAILED for $top"
+    failed=$((failed + 1))
+  fi
+  echo "synth: unit boundaries, report in $work/boundary.txt"
+  if ! "$root/scripts/boundary.py" "$build" "$work/boundary" "$work" ${ALY_NETLISTS:-} | tee "$work/boundary.txt"; then
+    failed=$((failed + 1))
+  fi
+fi
 
 echo "synth: summary in $summary"
 cat "$summary" 2>/dev/null

@@ -38,6 +38,16 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 
+# Synthesize only the glue of a top, flat, with its units as black boxes.
+# The netlist then holds the stream forks and merges, the reset
+# synchronizer and the wake and enable logic between the units. The kept
+# hierarchy is off because it needs a size for every black box.
+ifneq ($(ALY_BLACKBOXES),)
+export SYNTH_BLACKBOXES = $(ALY_BLACKBOXES)
+export SYNTH_HIERARCHICAL = 0
+export DESIGN_NICKNAME = $(ALY_BUILD)_$(ALY_TOP)_glue
+endif
+
 # register-file and SRAM macros used by the RAM wrappers
 ALY_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(ALY_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
