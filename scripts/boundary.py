@@ -161,6 +161,10 @@ def bus(name):
     return re.sub(r"\[[0-9]+\]$", "", name)
 
 
+def register(name):
+    return bus(re.sub(r"\$.*$", "", re.sub(r"/[^/]*$", "", name)))
+
+
 def connectivity(build, top, out):
     """Unit pins of the top, elaborated from the RTL with the units as black boxes."""
     boxes = " ".join(f"--blackboxed-module {unit}" for unit in UNITS)
@@ -220,13 +224,17 @@ def time_unit(unit, build, libs, folders, out, problems):
     if source is None:
         problems.append(f"no netlist of {unit}")
         return None
+
+    # reuse a report made by the same script from a netlist and SDC no newer
     report = out / f"{unit}.ports"
-    newest = max(source.stat().st_mtime, SDC.stat().st_mtime, Path(__file__).stat().st_mtime)
-    if not report.is_file() or report.stat().st_mtime < newest:
+    script = out / f"{unit}_ports.tcl"
+    text = UNIT_TCL % {"libs": " ".join(libs), "netlist": source, "top": unit, "sdc": SDC,
+                       "report": report}
+    newest = max(source.stat().st_mtime, SDC.stat().st_mtime)
+    if (not report.is_file() or report.stat().st_mtime < newest or not script.is_file()
+            or script.read_text() != text):
         print(f"boundary: timing the ports of {unit} ({source})", flush=True)
-        script = out / f"{unit}_ports.tcl"
-        script.write_text(UNIT_TCL % {"libs": " ".join(libs), "netlist": source, "top": unit,
-                                      "sdc": SDC, "report": report})
+        script.write_text(text)
         if not run(["sta", "-no_init", "-no_splash", "-exit", str(script)], out / f"{unit}_ports.log"):
             problems.append(f"OpenSTA failed on {unit}, see {out}/{unit}_ports.log")
             return None
@@ -373,9 +381,9 @@ def main():
                 continue
             else:
                 receiver_ps = limit - slack - arrival
-                receiver = f"glue {endpoint}"
+                receiver = f"glue {register(endpoint)}"
             driver_ps = start[1] if start else 0.0
-            driver = "{0}.{2}".format(*pin_of[startpoint]) if startpoint in pin_of else f"glue {startpoint}"
+            driver = "{0}.{2}".format(*pin_of[startpoint]) if startpoint in pin_of else f"glue {register(startpoint)}"
             if startpoint in via:
                 driver += f" (through from {via[startpoint]})"
             rows.append({"driver": driver, "receiver": receiver, "total": arrival + receiver_ps,
