@@ -47,10 +47,11 @@ set_output_delay -min $output_min -clock clk $timed_outputs
 # connection, and its two delays add up to the period.
 set port_budgets {}
 
-# The ready from aly_wr back to the engines and aly_qr passes aly_llr, the
-# collector and the dispatcher without a flop, and the readies of aly_rd
-# and aly_lin are decoded from several flops, so every driver of these
-# readies gets more than 500 ps.
+# The ready from aly_wr passes aly_llr and the collector without a flop on
+# its way to the engines and the dispatcher, the dispatcher decodes its
+# ready to aly_qr from the offered item, and the readies of aly_rd and
+# aly_lin are decoded from several flops. Every driver of these readies
+# therefore gets more than 500 ps.
 lappend port_budgets {*}{
   aly_wr llr_wr_ready output 2100
   aly_llr llr_wr_ready input 900
