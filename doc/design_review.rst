@@ -117,3 +117,8 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - high
      - Per-vector rows, parent paths and lists are kept in RAM wrappers, and parents are selected in place. An engine now holds 132,749 flop bits and 440,192 RAM bits, counted by the Yosys command in ``units/aly_kb.rst``.
      - kb unit tests (bit-exact lists, kb_throughput 2, 4 and 8 cycles per vector), perf_target1_k8 and perf_target1_k16
+   * - R18
+     - Every unit was timed with 600 ps of input delay and 600 ps of output delay. A unit could then spend 2.3 ns after its last flop and the unit it drives another 2.3 ns before its first flop, so a path such as aly_llr to the K-best collector over ``array_llr_ready`` was allowed about 4.6 ns against a 2.9 ns cycle, and both units still met their own timing.
+     - high
+     - Unit outputs are registered. The SDC gives every output 2,400 ps of output delay and every input 600 ps of input delay, which leaves 500 ps to the driving unit, 2,300 ps to the receiving unit and 100 ps for the wire. A ready that passes a unit without a flop, a gate open signal and a decoded busy take a budget pair whose two delays add up to the period.
+     - ``scripts/boundary.py``, run by ``make synth``, adds the OpenSTA figures of the driving unit, the glue and the receiving unit along every connection of ``aly_top`` and ``aly_top_small`` and fails above 2,800 ps. Each unit's own timing checks its share of every pair

@@ -24,16 +24,23 @@ can repeat a single unit:
    NUM_CORES=2 scripts/synth.sh large build/syn/large aly_qr
 
 Without named units it runs ``aly_cfg``, ``aly_pm``, ``aly_rd``,
-``aly_wr``, ``aly_llr``, ``aly_lin``, ``aly_mmse``, ``aly_qr`` and
-``aly_kb_array`` in turn, and a unit that fails does not stop the others.
-Every unit is synthesized from the same ``syn/config.mk`` and timed with
-the same SDC, so its ports carry the chip's port delays: 600 ps of input
-delay and 600 ps of output delay. A unit's input paths are therefore timed
-as if the driving unit used 600 ps of the cycle, and its output paths as if
-the receiving unit used 600 ps. Whether the other side keeps to that is not
-checked, so a path that crosses between units is not timed end to end. The
-glue of ``aly_top`` (reset synchronizer, stream forks, clock gates) is not
-synthesized on its own.
+``aly_wr``, ``aly_llr``, ``aly_lin``, ``aly_idft`` and ``aly_white`` (large
+build only), ``aly_mmse``, ``aly_qr``, and the K-best array as its
+dispatcher (``aly_kb_dispatch``), collector (``aly_kb_collect``) and one
+engine (``aly_kb``), in turn. A unit that fails does not stop the others.
+One engine netlist stands for every engine, because the ``ENGINE``
+parameter reaches no logic. The script then synthesizes the glue of the top
+and checks every boundary between units (see Unit boundaries). Every unit
+is synthesized from the same ``syn/config.mk`` and timed with the same SDC.
+
+``ALY_NETLISTS`` names the work folders of earlier runs, a later folder
+winning where two hold the same unit. The script then times their netlists
+with the current SDC instead of running the flow, which takes minutes
+instead of hours:
+
+.. code-block:: sh
+
+   ALY_NETLISTS="<run> <other run>" scripts/synth.sh large build/syn/retime
 
 For every unit the script first runs a quick coarse Yosys pass (read,
 ``proc``, ``opt``, ``wreduce``) and ``syn/census.py`` lists its multipliers
@@ -57,6 +64,13 @@ OpenSTA reports its slack. Each unit leaves these files in the work folder:
    * - ``summary.txt``
      - one line per unit: cells, area, flop bits, macros, multipliers,
        worst slack and run time
+   * - ``synth_<top>_glue.log``
+     - flow log of the glue
+   * - ``boundary.txt``
+     - output of the boundary check
+   * - ``boundary/``
+     - port figures of every unit (``<unit>.ports``) and the scripts and
+       logs of the check
 
 An endpoint group is the top-level instance that holds the endpoint, or,
 for a register at the unit's top level, the register name without its bit
@@ -118,6 +132,367 @@ Before placement the reset tree is not buffered, so the timing script
 disables recovery and removal checks and times data pins only. The SDC
 itself holds one exception, the false path from the ``rst_n`` input to the
 reset synchronizer.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+Each unit is timed on its own, so ``syn/constraint.sdc`` splits every
+cycle that crosses a unit boundary between the two units. Unit outputs are
+registered. A unit may spend 500 ps from its last flop to an output port
+and 2,300 ps from an input port to its first flop. The 100 ps left after
+setup uncertainty are allowed for the wire between them. Every port except
+``clk`` and the gated clock outputs of ``aly_pm`` (``unit_clk``) takes
+these delays, the top-level ports of ``aly_top`` included:
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value (ps)
+   * - clock period
+     - 3,000
+   * - clock uncertainty, setup
+     - 100
+   * - clock uncertainty, hold
+     - 20
+   * - input delay, maximum
+     - 600
+   * - input delay, minimum
+     - 50
+   * - output delay, maximum
+     - 2,400
+   * - output delay, minimum
+     - −50
+   * - wire allowance (``wire_max``)
+     - 100
+
+The input delay is the driving unit's 500 ps plus the wire, and the output
+delay is the receiving unit's 2,300 ps plus the wire. The output delay of
+the driver and the input delay of the receiver therefore add up to the
+period on every boundary. A minimum output delay of −50 ps requires a unit
+to hold its outputs for 50 ps after the clock edge, which is the minimum
+input delay the receiving unit assumes.
+
+Some ports cannot be registered. The ready from ``aly_wr`` passes
+``aly_llr`` and the collector without a flop on its way to the engines and
+the dispatcher, the dispatcher decodes its ready to ``aly_qr`` from the
+offered item, every unit ANDs the gate open signal of ``aly_pm`` into its
+readies, and a few readies and busy outputs are decoded from many state
+flops. Such
+a connection takes a budget pair instead: the driving unit's output delay
+and the receiving unit's input delay of that connection, which again add
+up to the period. The pairs are listed once, in ``port_budgets`` of the
+SDC, keyed by the unit (the current design) and the port. The driver
+budget is the period less setup uncertainty and the output delay. The
+measured column gives the slow-corner arrival at the driver's port, from
+its last flop or, on a path without a flop, from its input delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - driver output
+     - receiver input
+     - output delay (ps)
+     - input delay (ps)
+     - driver budget (ps)
+     - measured in the driver (ps)
+   * - ``aly_wr`` ``llr_wr_ready``
+     - ``aly_llr``
+     - 2,100
+     - 900
+     - 800
+     - 512 from a flop, 553 from ``gate_open``
+   * - ``aly_llr`` ``array_llr_ready``
+     - ``aly_kb_collect`` (``aly_kb_array``)
+     - 1,800
+     - 1,200
+     - 1,100
+     - 905 from a flop, 1,023 from ``llr_wr_ready``
+   * - ``aly_kb_collect`` ``kb_coll_ready``
+     - ``aly_kb``
+     - 1,300
+     - 1,700
+     - 1,600
+     - 1,456 from ``array_llr_ready``
+   * - ``aly_kb_collect`` ``disp_coll_order_ready``, ``disp_coll_bypass_ready``
+     - ``aly_kb_dispatch``
+     - 1,300
+     - 1,700
+     - 1,600
+     - 1,452 from ``array_llr_ready``
+   * - ``aly_kb_dispatch`` ``qr_disp_ready`` (``aly_kb_array``)
+     - ``aly_qr``, ``aly_pm``
+     - 1,700
+     - 1,300
+     - 1,200
+     - 1,094 from ``qr_disp_item``
+   * - ``aly_rd`` ``cfg_rd_start_ready``
+     - ``aly_cfg``
+     - 2,200
+     - 800
+     - 700
+     - 508 from a flop, 491 from ``gate_open``
+   * - ``aly_lin`` ``mmse_lin_ready``
+     - ``aly_mmse``, ``aly_white`` (``white_lin_ready``)
+     - 2,100
+     - 900
+     - 800
+     - 739 from a flop
+   * - ``aly_pm`` ``unit_gate_open``
+     - ``gate_open`` of every gated unit, ``engine_gate_open`` of ``aly_kb_array``
+     - 2,600
+     - 400
+     - 300
+     - 265 from a flop
+   * - ``aly_rd`` ``busy``
+     - ``aly_pm`` ``unit_busy[0]``
+     - 1,900
+     - 1,100
+     - 1,000
+     - 835 from ``cfg_rd_abort``
+   * - ``aly_lin`` ``busy``
+     - ``aly_pm`` ``unit_busy[3]``
+     - 2,200
+     - 800
+     - 700
+     - 657 from a flop
+   * - ``aly_llr`` ``busy``
+     - ``aly_pm`` ``unit_busy[6]``
+     - 1,900
+     - 1,100
+     - 1,000
+     - 899 from a flop
+   * - ``aly_wr`` ``busy``
+     - ``aly_pm`` ``unit_busy[7]``
+     - 2,200
+     - 800
+     - 700
+     - 607 from a flop
+   * - ``aly_rd`` ``rd_cfg_credit_take_valid``
+     - ``aly_cfg``
+     - 1,900
+     - 1,100
+     - 1,000
+     - 749 from a flop, 825 from ``cfg_rd_abort``
+   * - reset synchronizer of ``aly_top``
+     - ``aly_cfg`` ``rst_n``
+     - none
+     - 400
+     - none
+     - a flop and the reset tree
+
+The figures are the larger of the two builds, from the netlists listed
+under Boundary check. ``aly_cfg`` gates its AXI-Lite readies with ``rst_n``
+without a flop, so its ``rst_n`` takes 400 ps of input delay. The driving
+side is the last flop of the reset synchronizer in the glue, which has no
+output delay because it is not a unit port. The ``unit_busy`` bits follow
+the unit numbers of ``aly_pkg`` (``UNIT_RD`` is 0, ``UNIT_LIN`` 3,
+``UNIT_LLR`` 6, ``UNIT_WR`` 7), and a pair must move with them.
+
+The SDC has no multicycle path. Its only false path is the one from the
+``rst_n`` input of ``aly_top`` to the reset synchronizer (see
+Configuration).
+
+Boundary check
+~~~~~~~~~~~~~~
+
+``scripts/boundary.py`` adds up the delays of both sides along every
+connection between units, and ``make synth`` runs it after the units of
+each build. It works in four steps:
+
+1. Yosys elaborates ``aly_top`` (or ``aly_top_small``) from the RTL with
+   every unit as a black box and writes the unit pins to JSON. The units
+   are those that ``make synth`` synthesizes, so ``aly_kb_array`` is opened
+   into its dispatcher, engines and collector.
+2. OpenSTA times each unit netlist at the slow corner with the SDC, with
+   recovery and removal off. For every output port it reports the worst
+   delay from a flop, with the input delays removed. For every input port
+   it reports the worst delay to a flop, setup included, from the port's
+   slack with the output delays removed. For every output that an input
+   reaches without a flop it reports the delay from each input in its
+   fanin.
+3. The glue netlist (the top synthesized with every unit as a black box)
+   holds the reset synchronizer, the stream forks and merges, the wake
+   and DFT-spread enable logic and the busy OR of ``aly_kb_array``. Yosys
+   turns its unit pins into ports (``expose -evert``). OpenSTA times it
+   with the driving unit's flop-to-port delay as the input delay of each
+   unit output pin and the receiving unit's port-to-flop delay as the
+   output delay of each unit input pin, so every path through the glue is
+   timed from the driving flop to the receiving flop. Where a unit passes
+   an input to an output without a flop, the arrival at the input plus the
+   unit's delay becomes the arrival at the output, and the glue is timed
+   again until no arrival grows.
+4. The script lists the worst path of every connection, prints the worst
+   boundary and fails if a total exceeds 2,800 ps (the period less setup
+   uncertainty and the wire allowance), if a unit netlist, a port figure
+   or the glue netlist is missing, or if a line of OpenSTA's output cannot
+   be parsed.
+
+The clock gates sit in ``aly_pm`` (``aly_pm_gate``) and are timed with it.
+The gated clocks are ideal in every step, so skew between the gated and
+ungated clocks is not part of the sums. You can run the check on its own
+on the netlists of one or more work folders, a later folder winning:
+
+.. code-block:: sh
+
+   scripts/boundary.py large build/syn/large/boundary build/syn/large
+
+The check was run on the netlists that ``scripts/synth.sh`` made from
+commit d30ff0d. The dispatcher and collector were synthesized from the same
+RTL with ``scripts/synth.sh <build> <work> aly_kb_dispatch
+aly_kb_collect``. Each build was then timed, and its glue synthesized and
+checked, with ``ALY_NETLISTS="<runs of d30ff0d> <dispatcher and collector
+run>" scripts/synth.sh <build> <work>``. The large build's boundaries were
+checked again with ``scripts/boundary.py`` once its ``aly_lin`` had
+finished. The scripts and SDC were those of commit 6ef23d7. These units
+had no netlist yet, because their runs had not finished:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - units not checked
+   * - large
+     - ``aly_qr``, ``aly_mmse``, ``aly_idft``, ``aly_white``, ``aly_kb``
+   * - small
+     - ``aly_qr``, ``aly_mmse``, ``aly_kb``
+
+Every unit with a netlist meets the new SDC at the slow corner, and in
+each its worst path ends at a port, as the budget intends:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack, large (ps)
+     - worst slack, small (ps)
+     - worst path
+   * - ``aly_cfg``
+     - +74.9
+     - +74.9
+     - ``rst_n`` to ``s_axil_arready``
+   * - ``aly_pm``
+     - +35.3
+     - +87.2
+     - ``unit_gate_open`` flop to port
+   * - ``aly_rd``
+     - +74.5
+     - +74.5
+     - ``gate_open`` to ``m_axi_rready``
+   * - ``aly_wr``
+     - +71.8
+     - +69.5
+     - ``gate_open`` to ``m_axi_bready``
+   * - ``aly_llr``
+     - +77.5
+     - +77.5
+     - ``llr_wr_ready`` to ``array_llr_ready``
+   * - ``aly_lin``
+     - +43.1
+     - +68.7
+     - ``busy`` (large), ``lin_disp_item`` (small)
+   * - ``aly_kb_dispatch``
+     - +125.6
+     - +105.6
+     - ``disp_coll_bypass_llr`` (large), ``qr_disp_item`` to ``qr_disp_ready`` (small)
+   * - ``aly_kb_collect``
+     - +144.2
+     - +210.2
+     - ``array_llr_ready`` to the collector's readies
+
+The glue of ``aly_top`` is 2,721 cells (252 µm², 60 flops) and that of
+``aly_top_small`` 49 cells. Every timed boundary fits its 2,800 ps. The
+check still fails, on the missing netlists above. The worst connections
+were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - driver
+     - receiver
+     - driver (ps)
+     - glue (ps)
+     - receiver (ps)
+     - total (ps)
+   * - large
+     - ``u_rd.rd_cfg_credit_take_valid``
+     - ``u_cfg``
+     - 743
+     - 0
+     - 731
+     - 1,475
+   * - large
+     - ``u_kb_array.u_collect.disp_coll_bypass_ready``, through from ``u_llr.array_llr_ready``
+     - ``u_kb_array.u_dispatch``
+     - 1,157
+     - 0
+     - 194
+     - 1,351
+   * - large
+     - ``u_kb_array.u_collect.disp_coll_order_ready``, through from ``u_llr.array_llr_ready``
+     - ``u_kb_array.u_dispatch``
+     - 1,131
+     - 0
+     - 158
+     - 1,289
+   * - large
+     - ``u_llr.array_llr_ready``
+     - ``u_kb_array.u_collect``
+     - 905
+     - 0
+     - 304
+     - 1,209
+   * - large
+     - ``u_kb_array.u_collect.array_llr_item``
+     - ``u_llr``
+     - 99
+     - 0
+     - 1,062
+     - 1,162
+   * - large
+     - ``u_llr.busy``
+     - ``u_pm.unit_busy[6]``
+     - 899
+     - 0
+     - 251
+     - 1,151
+   * - large
+     - ``u_cfg.cfg_all_noise_floor_mant``
+     - ``u_rd``
+     - 114
+     - 0
+     - 1,015
+     - 1,129
+   * - small
+     - ``u_top.u_rd.rd_cfg_credit_take_valid``
+     - ``u_top.u_cfg``
+     - 749
+     - 0
+     - 758
+     - 1,507
+   * - small
+     - ``u_top.u_kb_array.u_collect.disp_coll_bypass_ready``, through from ``u_top.u_llr.array_llr_ready``
+     - ``u_top.u_kb_array.u_dispatch``
+     - 978
+     - 0
+     - 165
+     - 1,143
+   * - small
+     - ``u_top.u_cfg.cfg_all_noise_floor_mant``
+     - ``u_top.u_rd``
+     - 108
+     - 0
+     - 1,002
+     - 1,110
+
+The other 83 connections of the large build are at most 1,090 ps and the
+other 64 of the small build at most 1,110 ps. The driver figure of a path
+through a unit without a flop includes the upstream unit, so the
+collector's readies carry the 905 ps of ``aly_llr``. The longest glue
+delay is 401 ps, from the job FIFO of the ``aly_lin`` merge
+(``g_dfts.u_lin_merge.u_jobs``) to ``u_lin.mmse_lin_item``, a path of
+1,040 ps in all.
 
 RAM macros
 ~~~~~~~~~~
@@ -196,7 +571,10 @@ Results
 
 The table gives every unit run so far, with cells, area and macros from
 ``synth_stat.txt``, flop bits as the flop cells of the netlist, multipliers
-from the census and the worst setup slack at the slow corner. The units
+from the census and the worst setup slack at the slow corner. Its slacks
+were measured with the earlier SDC, which gave every output 600 ps of
+output delay. The units timed with the current SDC are listed under
+Boundary check. The units
 marked with the first command were run from the previous version of
 ``scripts/synth.sh``, which synthesized the unit flat with its default
 parameters. Those equal the large build's, except that ``aly_cfg`` was run
@@ -448,7 +826,7 @@ elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
      - 261,778
      - 134
      - 464
-     - not finished after three and a half hours; its two engines are synthesized one at a time as ``aly_kb`` (above), and its dispatcher and collector are not synthesized
+     - not finished after three and a half hours; its two engines are synthesized one at a time as ``aly_kb`` (above), and its dispatcher and collector as their own tops (see Boundary check)
 
 The small build's ``aly_mmse`` FIFOs store only the lanes of two layers
 and four antennas. Its result FIFO (9 × 619 bits) takes 14
@@ -721,9 +1099,9 @@ The following items are open:
        18 × 18). This is the datapath itself and not an accidental
        structure, so the unit is synthesized at full size, with each step
        kept as its own module.
-   * - ``aly_top`` glue
-     - The reset synchronizer, stream forks and clock gates of ``aly_top``
-       are not synthesized, and no path between units is timed end to end.
+   * - ``aly_kb`` in the boundary check
+     - One engine netlist stands for both engines, and no engine netlist of
+       either build was available for the check (see Boundary check).
 
 Place and route
 ---------------
@@ -803,32 +1181,8 @@ others are the ASAP7 platform's defaults, among them routing on M2 to M7.
      - slow (SS) and fast (FF) libraries, the macros' single Liberty view in
        both
 
-The interface delays of ``syn/constraint.sdc`` apply to every port except
-``clk`` and the gated clock outputs of ``aly_pm`` (``unit_clk``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - constraint
-     - value (ps)
-   * - clock period
-     - 3,000
-   * - clock uncertainty, setup
-     - 100
-   * - clock uncertainty, hold
-     - 20
-   * - input delay, maximum
-     - 600
-   * - input delay, minimum
-     - 50
-   * - output delay, maximum
-     - 600
-   * - output delay, minimum
-     - −50
-
-A minimum output delay of −50 ps requires a unit to hold its outputs for
-50 ps after the clock edge, which is the minimum input delay the receiving
-unit assumes. ``rst_n`` is timed like any other input in a unit, because it
+The interface delays are those of Unit boundaries, with the per-port pairs.
+``rst_n`` is timed like any other input in a unit, because it
 comes from the reset synchronizer of ``aly_top``. The false path from
 ``rst_n`` applies only when the synchronizer is in the netlist. The gated
 clocks leave ``aly_pm`` as clocks of the units they feed, so they carry no
@@ -1005,7 +1359,7 @@ The following have not been run:
    * - small build
      - not run
    * - ``aly_top`` glue
-     - the reset synchronizer, stream forks and clock gates between units
-       are not placed, and no path between units is timed end to end
+     - the reset synchronizer, stream forks and merges between the units
+       are synthesized and timed by the boundary check, but not placed
    * - top-level test on the netlist
      - not run, because ``aly_top`` is not synthesized as one netlist

@@ -31,7 +31,7 @@ Targets
    * - 2, CP-OFDM symbol queued behind a DFT-spread symbol
      - Missed in mixed traffic, as design-review finding R16 states. A CP-OFDM symbol that follows an LTE-A 4 × 1,200 DFT-spread symbol waits 7,308 cycles longer at G = 2 and 5,509 at G = 12 (``dfts_mixed_traffic``), against the 3,000-cycle bound. Target 2 is met in each mode alone. Overtaking would need out-of-order completion in four units.
    * - make synth timing at 333 MHz
-     - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist, so the glue of ``aly_top`` and the dispatcher and collector of ``aly_kb_array`` are not synthesized, and paths between units are timed only against the SDC's port delays of 600 ps. Every other unit that finished meets the clock, among them the large build's ``aly_mmse`` (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
+     - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_idft``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_qr``, ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
@@ -90,5 +90,7 @@ Weaknesses
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - CI time on 2 cores
      - ``.ci/run`` took 22 minutes 27 seconds on 8 cores with coverage and formal (``verification.rst``). On 2 cores it was last measured before they were added (51 minutes 56 seconds), so the 2-core margin under 120 minutes is not measured.
+   * - unit boundary check before placement
+     - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
