@@ -2,6 +2,7 @@
 # Unit boundary timing
 
 import fnmatch
+import hashlib
 import json
 import os
 import re
@@ -225,14 +226,14 @@ def time_unit(unit, build, libs, folders, out, problems):
         problems.append(f"no netlist of {unit}")
         return None
 
-    # reuse a report made by the same script from a netlist and SDC no newer
+    # reuse a report made by the same script and SDC from a netlist no newer
     report = out / f"{unit}.ports"
     script = out / f"{unit}_ports.tcl"
-    text = UNIT_TCL % {"libs": " ".join(libs), "netlist": source, "top": unit, "sdc": SDC,
-                       "report": report}
-    newest = max(source.stat().st_mtime, SDC.stat().st_mtime)
-    if (not report.is_file() or report.stat().st_mtime < newest or not script.is_file()
-            or script.read_text() != text):
+    digest = hashlib.sha1(SDC.read_bytes()).hexdigest()
+    text = f"# constraints {digest}\n" + UNIT_TCL % {"libs": " ".join(libs), "netlist": source,
+                                                    "top": unit, "sdc": SDC, "report": report}
+    if (not report.is_file() or report.stat().st_mtime < source.stat().st_mtime
+            or not script.is_file() or script.read_text() != text):
         print(f"boundary: timing the ports of {unit} ({source})", flush=True)
         script.write_text(text)
         if not run(["sta", "-no_init", "-no_splash", "-exit", str(script)], out / f"{unit}_ports.log"):
@@ -340,6 +341,10 @@ def main():
         unit = next(pin[1] for pin in pins if pin[0] == instance)
         for start, end, delay in (figures.get(unit) or {"thru": []})["thru"]:
             arcs.append((f"{instance}.{start}", f"{instance}.{end}", delay))
+
+    # An input that reaches only outputs still needs its arrival timed.
+    for start, end, delay in arcs:
+        delays.setdefault(start, ("need", 0.0))
 
     # Time the glue, then carry arrivals across the unit paths that no flop
     # cuts and time it again, until no arrival grows.
