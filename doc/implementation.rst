@@ -342,10 +342,11 @@ commit d30ff0d. The dispatcher and collector were synthesized from the same
 RTL with ``scripts/synth.sh <build> <work> aly_kb_dispatch
 aly_kb_collect``. Each build was then timed, and its glue synthesized and
 checked, with ``ALY_NETLISTS="<runs of d30ff0d> <dispatcher and collector
-run>" scripts/synth.sh <build> <work>``. The large build's boundaries were
-checked again with ``scripts/boundary.py`` once its ``aly_lin`` had
-finished. The scripts and SDC were those of commit 6ef23d7. These units
-had no netlist yet, because their runs had not finished:
+run>" scripts/synth.sh <build> <work>`` at commit 1acbf6f (the large
+build's ``aly_lin`` by a second run naming it). Both builds' boundaries
+were then checked again with ``scripts/boundary.py <build> <work>/boundary
+<work> <runs>`` at commit 1f1cfa6, whose constraints are the same. These
+units had no netlist yet, because their runs had not finished:
 
 .. list-table::
    :header-rows: 1
