@@ -62,7 +62,8 @@ coverage:
 formal:
 	scripts/formal.py $(BUILD)/formal $(PROOFS)
 
-# full-size synthesis and slow-corner timing of every unit, outside CI
+# full-size synthesis and slow-corner timing of every unit and of the
+# boundaries between units, outside CI
 synth:
 	scripts/synth.sh large $(BUILD)/syn/large
 	scripts/synth.sh small $(BUILD)/syn/small
