@@ -75,6 +75,18 @@ lappend port_budgets {*}{
   aly_white white_lin_ready input 900
 }
 
+# aly_qr decodes its input readies from the offered item and from flops,
+# and the stream fork passes them to aly_rd (and the merges to aly_white)
+# without a flop.
+lappend port_budgets {*}{
+  aly_qr rd_qr_re_ready output 1600
+  aly_rd rd_re_ready input 1400
+  aly_white white_qr_re_ready input 1400
+  aly_qr rd_qr_chan_ready output 1900
+  aly_rd rd_chan_ready input 1100
+  aly_white white_qr_chan_ready input 1100
+}
+
 # aly_pm drives every gate open signal straight from a flop, and each unit
 # ANDs it into its input readies and AXI readies, so the receiving unit
 # takes the larger share.
