@@ -175,8 +175,8 @@ input delay the receiving unit assumes.
 
 Some ports cannot be registered. The ready from ``aly_wr`` passes
 ``aly_llr`` and the collector without a flop on its way to the engines and
-the dispatcher, the dispatcher decodes its ready to ``aly_qr`` from the
-offered item, every unit ANDs the gate open signal of ``aly_pm`` into its
+the dispatcher, the dispatcher and ``aly_qr`` decode their input readies
+from the offered item, every unit ANDs the gate open signal of ``aly_pm`` into its
 readies, and a few readies and busy outputs are decoded from many state
 flops. Such
 a connection takes a budget pair instead: the driving unit's output delay
@@ -226,6 +226,18 @@ its last flop or, on a path without a flop, from its input delay.
      - 1,300
      - 1,200
      - 1,094 from ``qr_disp_item``
+   * - ``aly_qr`` ``rd_qr_re_ready``
+     - ``aly_rd`` ``rd_re_ready``, ``aly_white`` ``white_qr_re_ready``
+     - 1,600
+     - 1,400
+     - 1,300
+     - 940 from a flop, 1,184 from ``rd_qr_re_item``
+   * - ``aly_qr`` ``rd_qr_chan_ready``
+     - ``aly_rd`` ``rd_chan_ready``, ``aly_white`` ``white_qr_chan_ready``
+     - 1,900
+     - 1,100
+     - 1,000
+     - 871 from ``rd_qr_chan_item``
    * - ``aly_rd`` ``cfg_rd_start_ready``
      - ``aly_cfg``
      - 2,200
@@ -282,7 +294,10 @@ its last flop or, on a path without a flop, from its input delay.
      - a flop and the reset tree
 
 The figures are the larger of the two builds, from the netlists listed
-under Boundary check. ``aly_cfg`` gates its AXI-Lite readies with ``rst_n``
+under Boundary check, and those of ``aly_qr`` are from the small build
+only. The readies of ``aly_qr`` reach ``aly_rd`` through the stream fork,
+which also takes the readies of ``aly_mmse``. ``aly_mmse`` keeps the
+2,400 ps output delay on them until its figures are known. ``aly_cfg`` gates its AXI-Lite readies with ``rst_n``
 without a flop, so its ``rst_n`` takes 400 ps of input delay. The driving
 side is the last flop of the reset synchronizer in the glue, which has no
 output delay because it is not a unit port. The ``unit_busy`` bits follow

@@ -87,6 +87,12 @@ lappend port_budgets {*}{
   aly_white white_qr_chan_ready input 1100
 }
 
+# aly_idft decodes its input ready from the offered item and from flops.
+lappend port_budgets {*}{
+  aly_idft mmse_idft_ready output 1900
+  aly_mmse mmse_idft_ready input 1100
+}
+
 # aly_pm drives every gate open signal straight from a flop, and each unit
 # ANDs it into its input readies and AXI readies, so the receiving unit
 # takes the larger share.
