@@ -175,8 +175,8 @@ input delay the receiving unit assumes.
 
 Some ports cannot be registered. The ready from ``aly_wr`` passes
 ``aly_llr`` and the collector without a flop on its way to the engines and
-the dispatcher, the dispatcher and ``aly_qr`` decode their input readies
-from the offered item, every unit ANDs the gate open signal of ``aly_pm`` into its
+the dispatcher, the dispatcher, ``aly_qr`` and ``aly_idft`` decode their input
+readies from the offered item, every unit ANDs the gate open signal of ``aly_pm`` into its
 readies, and a few readies and busy outputs are decoded from many state
 flops. Such
 a connection takes a budget pair instead: the driving unit's output delay
@@ -238,6 +238,12 @@ its last flop or, on a path without a flop, from its input delay.
      - 1,100
      - 1,000
      - 871 from ``rd_qr_chan_item``
+   * - ``aly_idft`` ``mmse_idft_ready``
+     - ``aly_mmse``
+     - 1,900
+     - 1,100
+     - 1,000
+     - 549 from a flop, 837 from ``mmse_idft_item``
    * - ``aly_rd`` ``cfg_rd_start_ready``
      - ``aly_cfg``
      - 2,200
@@ -357,11 +363,15 @@ commit d30ff0d. The dispatcher and collector were synthesized from the same
 RTL with ``scripts/synth.sh <build> <work> aly_kb_dispatch
 aly_kb_collect``. Each build was then timed, and its glue synthesized and
 checked, with ``ALY_NETLISTS="<runs of d30ff0d> <dispatcher and collector
-run>" scripts/synth.sh <build> <work>`` at commit 1acbf6f (the large
-build's ``aly_lin`` by a second run naming it). Both builds' boundaries
-were then checked again with ``scripts/boundary.py <build> <work>/boundary
-<work> <runs>`` at commit 1f1cfa6, whose constraints are the same. These
-units had no netlist yet, because their runs had not finished:
+run>" scripts/synth.sh <build> <work>`` at commit 1acbf6f. Units that
+finished later or whose constraints changed were timed again by runs that
+name them: the large build's ``aly_lin`` at commit 6ef23d7, ``aly_rd`` of
+both builds and the small build's ``aly_qr`` at 27fc246, and ``aly_idft``
+at 0ca034d. Both builds' boundaries were then checked with
+``scripts/boundary.py <build> <work>/boundary <work> <runs>`` at commit
+27fc246. The ``aly_idft`` pair came later and changes no figure of the
+check, which sets its own port delays. These units had no netlist yet,
+because their runs had not finished:
 
 .. list-table::
    :header-rows: 1
@@ -369,9 +379,9 @@ units had no netlist yet, because their runs had not finished:
    * - build
      - units not checked
    * - large
-     - ``aly_qr``, ``aly_mmse``, ``aly_idft``, ``aly_white``, ``aly_kb``
+     - ``aly_qr``, ``aly_mmse``, ``aly_white``, ``aly_kb``
    * - small
-     - ``aly_qr``, ``aly_mmse``, ``aly_kb``
+     - ``aly_mmse``, ``aly_kb``
 
 Every unit with a netlist meets the new SDC at the slow corner, and in
 each its worst path ends at a port, as the budget intends:
@@ -407,6 +417,14 @@ each its worst path ends at a port, as the budget intends:
      - +43.1
      - +68.7
      - ``busy`` (large), ``lin_disp_item`` (small)
+   * - ``aly_qr``
+     - not run
+     - +30.0
+     - ``busy``
+   * - ``aly_idft``
+     - +110.3
+     - none
+     - ``idft_white_item``
    * - ``aly_kb_dispatch``
      - +125.6
      - +105.6
@@ -419,7 +437,7 @@ each its worst path ends at a port, as the budget intends:
 The glue of ``aly_top`` is 2,721 cells (252 µm², 60 flops) and that of
 ``aly_top_small`` 49 cells. Every timed boundary fits its 2,800 ps. The
 check still fails, on the missing netlists above. The worst connections
-were:
+of each build were:
 
 .. list-table::
    :header-rows: 1
@@ -481,34 +499,49 @@ were:
      - 1,015
      - 1,129
    * - small
+     - ``u_top.u_rd.rd_re_item``
+     - ``u_top.u_qr.rd_qr_re_item``
+     - 360
+     - 0
+     - 1,768
+     - 2,128
+   * - small
+     - ``u_top.u_cfg.cfg_all_job``
+     - ``u_top.u_qr``
+     - 99
+     - 0
+     - 1,648
+     - 1,747
+   * - small
+     - ``u_top.u_rd.rd_re_valid``
+     - ``u_top.u_qr.rd_qr_re_valid``, through the stream fork
+     - 173
+     - 52
+     - 1,470
+     - 1,696
+   * - small
+     - ``u_top.u_pm.unit_gate_open[2]``
+     - ``u_top.u_qr.gate_open``
+     - 157
+     - 0
+     - 1,512
+     - 1,669
+   * - small
      - ``u_top.u_rd.rd_cfg_credit_take_valid``
      - ``u_top.u_cfg``
      - 749
      - 0
      - 758
      - 1,507
-   * - small
-     - ``u_top.u_kb_array.u_collect.disp_coll_bypass_ready``, through from ``u_top.u_llr.array_llr_ready``
-     - ``u_top.u_kb_array.u_dispatch``
-     - 978
-     - 0
-     - 165
-     - 1,143
-   * - small
-     - ``u_top.u_cfg.cfg_all_noise_floor_mant``
-     - ``u_top.u_rd``
-     - 108
-     - 0
-     - 1,002
-     - 1,110
 
-The other 83 connections of the large build are at most 1,090 ps and the
-other 64 of the small build at most 1,110 ps. The driver figure of a path
+The other 87 connections of the large build are at most 1,090 ps and the
+other 75 of the small build at most 1,305 ps. The driver figure of a path
 through a unit without a flop includes the upstream unit, so the
 collector's readies carry the 905 ps of ``aly_llr``. The longest glue
 delay is 401 ps, from the job FIFO of the ``aly_lin`` merge
 (``g_dfts.u_lin_merge.u_jobs``) to ``u_lin.mmse_lin_item``, a path of
-1,040 ps in all.
+1,040 ps in all. The ready of ``aly_qr`` reaches ``aly_rd`` in 1,271 ps,
+of which 944 ps are the arrival at the ``aly_qr`` port.
 
 RAM macros
 ~~~~~~~~~~

@@ -31,7 +31,7 @@ Targets
    * - 2, CP-OFDM symbol queued behind a DFT-spread symbol
      - Missed in mixed traffic, as design-review finding R16 states. A CP-OFDM symbol that follows an LTE-A 4 × 1,200 DFT-spread symbol waits 7,308 cycles longer at G = 2 and 5,509 at G = 12 (``dfts_mixed_traffic``), against the 3,000-cycle bound. Target 2 is met in each mode alone. Overtaking would need out-of-order completion in four units.
    * - make synth timing at 333 MHz
-     - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_idft``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_qr``, ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
+     - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
