@@ -20,7 +20,10 @@ bind aly_kb aly_kb_checker #(
     .kb_coll_list    (kb_coll_list),
     .level_busy      (stage_busy[LEVELS-1:0]),
     .seed_absent_load(u_prep.seed_go[1] ? ~u_prep.present[1] : '0),
-    .seed_terms      (u_prep.seed_terms_q)
+    .seed_terms      (u_prep.seed_terms_q),
+    .in_flight_q     (in_flight_q),
+    .head_write      (head_write),
+    .head_read       (u_list.start)
 );
 
 bind aly_kb_level aly_kb_level_checker #(
@@ -55,6 +58,7 @@ bind aly_kb_level aly_kb_level_checker #(
     .reserve          (reserve),
     .finish           (finish),
     .launch           (launch),
+    .launch_slot      (launch_slot),
     .up_forward_valid (up_forward_valid),
     .expand_done      (expand_done),
     .round_final      (round_final),

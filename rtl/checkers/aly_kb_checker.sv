@@ -25,7 +25,10 @@ module aly_kb_checker
     input kb_list_t                     kb_coll_list,
     input logic       [     LEVELS-1:0] level_busy,
     input logic       [     LEVELS-1:0] seed_absent_load,
-    input terms_t                       seed_terms      [LEVELS]
+    input terms_t                       seed_terms      [LEVELS],
+    input logic       [            7:0] in_flight_q,
+    input logic                         head_write,
+    input logic                         head_read
 );
 
   // valid entries form a prefix in key order, the rest are zero
@@ -164,6 +167,42 @@ module aly_kb_checker
   a_list_order :
   assert property (@(posedge clk) disable iff (!rst_n) !kb_coll_valid || seed_ctx_ok)
   else $error("aly_kb%0d: list out of acceptance order", ENGINE);
+
+  // Lifetime of a list head. The head of vector n + 128 is written only
+  // after the head of vector n was read in an earlier cycle, because fewer
+  // than 128 vectors are in flight at each acceptance.
+  localparam int unsigned EVENT_W = 9;
+
+  logic [EVENT_W-1:0] accepts_q;
+  logic [EVENT_W-1:0] pops_q;
+  logic [EVENT_W-1:0] head_writes_q;
+  logic [EVENT_W-1:0] head_reads_q;
+  logic signed [EVENT_W-1:0] head_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepts_q <= '0;
+      pops_q <= '0;
+      head_writes_q <= '0;
+      head_reads_q <= '0;
+    end else begin
+      accepts_q <= accepts_q + EVENT_W'(disp_kb_valid && disp_kb_ready);
+      pops_q <= pops_q + EVENT_W'(kb_coll_valid && kb_coll_ready);
+      head_writes_q <= head_writes_q + EVENT_W'(head_write);
+      head_reads_q <= head_reads_q + EVENT_W'(head_read);
+    end
+  end
+
+  assign head_lead = head_writes_q - head_reads_q;
+
+  a_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      EVENT_W'(in_flight_q) == accepts_q - pops_q && in_flight_q <= 8'(VECTOR_IDS))
+  else $error("aly_kb%0d: in-flight count differs from the vectors accepted and not taken", ENGINE);
+
+  a_head_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) head_write |-> head_lead < 9'sd128)
+  else $error("aly_kb%0d: list head written before the head 128 vectors older was read", ENGINE);
 
   c_freeze :
   cover property (@(posedge clk) disable iff (!rst_n) freeze_q);

@@ -40,6 +40,7 @@ module aly_kb_level_checker
     input logic     [       SLOTS-1:0] reserve,
     input logic     [       SLOTS-1:0] finish,
     input logic                        launch,
+    input slot_t                       launch_slot,
     input logic                        up_forward_valid,
     input logic                        expand_done,
     input logic                        round_final,
@@ -280,6 +281,32 @@ module aly_kb_level_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       run && merge_valid |-> emitted_next <= target_q[merge_slot])
   else $error("aly_kb_level: more survivors than the target");
+
+  // Over all turns of a vector the survivors come in distance order and
+  // reach the target exactly. With the top-two result of every turn and the
+  // children of each parent in order, they are the K smallest children.
+  dist_t last_distance_q[SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      last_distance_q[launch_slot] <= '0;
+    end
+    if (run && merge_valid && merge_pair.first.valid) begin
+      last_distance_q[merge_slot] <= (take_second ? merge_pair.second.distance :
+          merge_pair.first.distance);
+    end
+  end
+
+  a_vector_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && merge_valid && merge_pair.first.valid |->
+      merge_pair.first.distance >= last_distance_q[merge_slot])
+  else $error("aly_kb_level: survivor smaller than an earlier survivor of its vector");
+
+  a_vector_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && merge_valid && round_final |-> emitted_next == target_q[merge_slot])
+  else $error("aly_kb_level: vector ended before its target");
 
   a_expand_open_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
