@@ -1,0 +1,42 @@
+// Order checker bind for the level selection proof
+
+bind aly_kb_level aly_kb_order_checker #(
+    .LEVEL_STORES (LEVEL_STORES),
+    .RESERVE_AHEAD(1'b0),
+    .EARLY_RESERVE(EARLY_RESERVE),
+    .ASSUME_INPUTS(1'b1)
+) u_order_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .run                (run),
+    .up_reserve_valid   (up_reserve_valid),
+    .up_reserve_slot    (up_reserve_slot),
+    .up_forward_valid   (up_forward_valid),
+    .up_forward_slot    (up_forward_slot),
+    .up_forward_id      (up_forward_id),
+    .up_lane_valid      (up_lane_valid),
+    .up_done            (up_done),
+    .up_slot            (up_slot),
+    .up_slot_free       (up_slot_free),
+    .down_forward_valid (down_forward_valid),
+    .down_forward_slot  (down_forward_slot),
+    .down_forward_id    (down_forward_id),
+    .down_lane_valid    (down_lane_valid),
+    .down_done          (down_done),
+    .down_slot          (down_slot),
+    .phase              (phase),
+    .fill_ptr_q         (fill_ptr_q),
+    .select_ptr_q       (select_ptr_q),
+    .occupancy_q        (occupancy_q),
+    .active_q           (active_q),
+    .active_store_q     (active_store_q),
+    .complete_q         (complete_q),
+    .info_q             (info_q),
+    .expand_done_q      (u_expand.done_q),
+    .expand_lanes_q     (u_expand.lanes_q),
+    .expand_meta_q      (u_expand.meta_q),
+    .merge_issued_q     (u_merge.valid_q),
+    .merge_issued_slot_q(u_merge.slot_q),
+    .merge_valid        (merge_valid),
+    .merge_slot         (merge_slot)
+);
