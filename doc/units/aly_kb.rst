@@ -540,9 +540,13 @@ Each level's checker also follows the leaves of the top-two tree to its
 result. ``a_merge_leaves`` asserts that every parent offers its children in
 distance order under its own rank, and ``a_merge_top_two`` that each turn's
 pair names two leaves, the second differing from the first, with no other
-valid leaf of smaller key (distance, parent rank, child rank). The same
-property is proved for four parents in ``dv/formal/kb_merge`` (see the
-Formal proofs section of ``verification.rst``).
+valid leaf of smaller key (distance, parent rank, child rank). Over the
+turns of one vector, ``a_vector_order`` asserts that no survivor is smaller
+than an earlier one and ``a_vector_count`` that the vector ends exactly at
+its target, so its survivors are its K smallest children. The tree result
+is proved for four parents in ``dv/formal/kb_merge`` (see the Formal
+proofs section of ``verification.rst``, which also describes the level
+proof that is not yet closed).
 
 The seed rule is checked on every list an engine emits
 (``a_seed_entry``). The checker writes the seed of each accepted vector,
@@ -632,14 +636,36 @@ vector forwarded to the list stage in slot s is vector 5k + s with id
 so its n-th head read is at the id of vector n, and list n carries what
 that read returned.
 
-Two steps are argued and checked in simulation, not proved. The list head
-of vector n is written when it leaves the preparation, so before its
-forward reaches the list stage, and the next write to the same id is by
-vector n + 128. ``aly_kb`` accepts that vector only with fewer than 128
-vectors in flight, after list n has left. The free-store rule depends on
-both sides of a stage boundary, because the sender launches a slot on
-``down_slot_free`` one cycle before its forward arrives, and it is an
-assertion only. ``a_seed_entry`` covers the whole path in simulation.
+A fourth proof, ``dv/formal/kb_seed_head``, shows that no list head is
+overwritten before its list reads it. The list head of vector n + 128 goes
+to the same id as that of vector n, so the head write of every vector must
+come after the head read of the vector 128 older, in an earlier cycle. The
+proof keeps the acceptance logic and in-flight count of ``aly_kb`` and
+replaces the three stage types by the event counts that their own proofs
+give:
+
+* the preparation writes the head of an accepted vector within ten running
+  edges of its acceptance and never before it;
+* the list stage reads heads only of vectors that reached it, so never
+  more heads than vectors accepted;
+* a list is offered only after its head has landed, with at most two lists
+  started and not yet taken.
+
+From these and the rule that a vector is accepted only with fewer than 128
+in flight, k-induction proves that the in-flight count equals the vectors
+accepted and not taken, at most 128 (``a_flight_count``,
+``a_flight_limit``), and that at every head write the head writes so far
+lead the head reads by less than 128 (``a_head_kept``). Together with the
+order results above, read n is at the id of vector n, so it precedes write
+n + 128. ``aly_kb_checker`` asserts the same count rules in every
+simulation.
+
+The other joining step, that a forward between levels always finds a free
+store, is an assertion only. It depends on both sides of a stage boundary,
+because the sender launches a slot on ``down_slot_free`` one cycle before
+its forward arrives, and on the early reservation, which relies on when the
+selecting vector ends. ``a_seed_entry`` covers the whole path in
+simulation.
 
 All three proofs cut the data path loose, because ids and the seed entry
 do not depend on distances or symbols. The level proof leaves the top-two
@@ -648,7 +674,10 @@ expansion's data outputs free. The list proof leaves the read data of the
 head RAM and of the list RAM free, and the checker follows the head word
 that was read. Run a proof from its folder with ``sby -f <folder>.sby``.
 The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
-4000000``.
+4000000``. The ``kb_seed_head`` time is the wall-clock time that SymbiYosys
+reported with the load average near 25, most of it spent elaborating the
+engine, and its memory is the peak of its cover task, which reaches a head
+write with 8 heads written and not yet read at step 12.
 
 .. list-table::
    :header-rows: 1
@@ -678,6 +707,11 @@ The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
      - 2
      - 57 s
      - 329 MB
+   * - ``kb_seed_head``
+     - ``aly_kb`` with ``NUM_LAYERS`` 2 and ``KBEST_MAX`` 4, stages replaced by their event counts
+     - 2
+     - 65 s
+     - 366 MB
 
 The levels above level 1 differ from it only in data widths, which the
 proof leaves free, so level 1 stands for them, but they were not run.
