@@ -79,11 +79,11 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - bounded write-order proof
-     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. Longer streams and a full beat buffer are left to simulation. The new write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
-   * - top-two tree proof size
-     - ``dv/formal/kb_merge`` proves the tree result for 4 parents with the tree loaded every cycle. Held results and 8 or more parents did not finish in 5 minutes. That a level keeps the K smallest over its turns is argued in ``verification.rst``, not proved.
+     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. An unbounded proof was tried with abc pdr on a harness that counts, for one context, the bytes of each codeword stream as they enter and as they are strobed, notes every burst by its address and checks that each beat starts where its stream left off and that the job's record follows its marker, its last byte and the response of its last LLR write. It decided none of its assertions within 600 s, neither at full address width nor with every base limited to the low 13 address bits. With the data channel left out, the record checks were still undecided when the run was stopped after 8 minutes. k-induction would need invariants that tie every beat in the beat buffers and every burst in the burst FIFOs to its stream position, and these have not been written, so ``aly_wr_checker`` has no new strengthening assertions. Longer streams, a full beat buffer and the record after the last response are left to simulation. The write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
+   * - K-best level proof not closed
+     - ``dv/formal/kb_level`` is meant to prove that every vector on level 1 keeps exactly its K smallest children, with 2 parents, K = 4 and 2 or 4 points. Its base case holds to depth 4, but k-induction still fails on its own strengthening lemmas, and its cover task did not reach the vector's last turn within 10 minutes, so it runs outside CI. It also leaves out the early reservation, because a free upstream can send parents sooner than the real upstream level, and it assumes that each parent's children come in non-decreasing distance. That a level keeps the K smallest therefore rests on ``a_merge_top_two``, ``a_merge_leaves``, ``a_vector_order`` and ``a_vector_count`` in simulation and on the model comparison. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
    * - seed rule proof
-     - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1) and ``kb_seed_list``. Two steps that join them, that nothing overwrites a list head between its write and its read and that a forward between levels always finds a free store, are checked in simulation only. Larger K and layer counts were not run.
+     - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1), ``kb_seed_list`` and ``kb_seed_head``, which shows that no list head is overwritten before it is read. The step that joins the levels, that a forward between levels always finds a free store, is checked in simulation only, because it depends on the launch timing of two levels and on the early reservation, which no single-level proof can see. Larger K and layer counts were not run.
    * - line coverage and its exclusions
      - ``make coverage`` counts 21 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions evaluated only at elaboration, or called only from continuous assignments, which Verilator counts once before reset). Without them the line figure would be about 2.5 points lower.
    * - interface rules without a top-level check

@@ -3719,8 +3719,9 @@ Formal proofs
 -------------
 
 SymbiYosys proves, at small sizes, the properties that simulation misses
-most easily: write order, the top-two selection of the K-best tree and the
-quiesce bound. Each harness lives in its own folder under ``dv/formal``
+most easily: write order, the top-two selection of the K-best tree, the
+lifetime of a list head and the quiesce bound. A proof of a whole K-best
+level's survivors is written but not yet closed. Each harness lives in its own folder under ``dv/formal``
 with one ``.sby`` file. Through ``read_slang`` Yosys takes only a clocked
 ``assert property`` of one expression, so every property is written as
 ``!a || b`` there and again as concurrent SVA in the unit's bound checker,
@@ -3742,8 +3743,8 @@ PROOFS="wr_order kb_merge"``. CI runs ``make formal`` after ``make test``.
 A folder that must not run in CI holds a file named ``OUTSIDE_CI`` whose
 text gives the reason. The runner prints that reason and skips the folder.
 The proofs of the seed rule (``dv/formal/kb_seed_prep``,
-``kb_seed_level`` and ``kb_seed_list``) are run by the same target and are
-described in ``units/aly_kb.rst``.
+``kb_seed_level``, ``kb_seed_list`` and ``kb_seed_head``) are run by the
+same target and are described in ``units/aly_kb.rst``.
 
 Proofs in CI
 ~~~~~~~~~~~~
@@ -3858,12 +3859,62 @@ time limit. Holding a result while ``run`` is low is therefore covered by
 simulation only.
 
 With 8 parents the base case did not finish within 5 minutes, so larger K
-is left to the checker. A level keeps the K smallest children because each
-turn takes the two smallest keys on offer and every parent offers its
-children in key order, so no child still waiting has a smaller key than
-one on offer. That step is an argument and not part of the proof. The
-top-level tests hold the RTL to the model, whose survivors ``test_kbest``
-compares with a brute-force enumeration.
+is left to the checker. That the turns of a vector together keep its K
+smallest children is the aim of the level proof below, which is not yet
+closed. The top-level tests
+hold the RTL to the model, whose survivors ``test_kbest`` compares with a
+brute-force enumeration.
+
+Level selection
+~~~~~~~~~~~~~~~
+
+``aly_kb_level_formal`` drives level 1 of an engine with ``NUM_LAYERS`` 2
+and 2 parents per store from free inputs, as ``kb_seed_level`` does, and
+follows one vector, the only one with its id. The vector has 1 or 2
+parents, K = 4 and 2 or 4 points per parent. Its children's distances are
+free 24-bit constants, non-decreasing over each parent's children, which
+is the order the expansion and the next-child step produce. The harness
+cuts the expansion's data outputs and the next-child arithmetic loose and
+supplies those distances in their place: each parent enters with its first
+two children, and each refill brings the next children of the parents that
+gave survivors. The selection itself, the parent stores, the top-two tree,
+the survivor count and the refill routing are the RTL's.
+
+For every turn of the vector the proof checks that the first survivor is
+the child of smallest key (distance, parent rank, child rank) among those
+not yet taken, that a second is taken exactly when one is left and the
+target is not reached, and that it is then the next smallest. The vector
+must end on the turn that reaches min(K, parents · points), and no turn of
+it may follow. Together these would say that its survivors are exactly its K
+smallest children in key order, for every distance the level can hold.
+
+The environment sends the vector's parents as one pair with its done and
+every other vector's parents only between its forward and its done, and
+reserves a store only while one is empty. The early reservation is left
+out because whether the selecting vector ends before the new parents
+arrive depends on the timing of the real upstream level, which a free
+environment does not have. Rounds of other vectors, whose children are
+free, are assumed to find a candidate. The induction is strengthened by
+lemmas that tie the vector's store to the model's next child of each
+parent, before and after each refill lands, and that keep the expansion
+pipeline and the slot occupancy consistent.
+
+The proof is not closed. Its base case holds to depth 4, and
+k-induction at depth 4 still fails, each time on a strengthening lemma in
+a state that the lemmas written so far do not exclude, most recently one
+where the harness has the vector's parents pending while the level sees
+the slot closed. No counterexample from reset has been found. A run takes
+3 to 8 minutes on the loaded machine, and the cover task, which must reach
+the vector's last turn at about step 20, did not finish within 10 minutes,
+so the folder holds an ``OUTSIDE_CI`` file and ``make formal`` skips it.
+Run it with ``sby -f kb_level.sby prove`` from its folder.
+
+In simulation, ``aly_kb_level_checker`` states the same result for every
+vector from the other side: every turn is the top two of its leaves
+(``a_merge_top_two``), every parent offers its children in order
+(``a_merge_leaves``), the survivors of a vector never decrease in distance
+over its turns (``a_vector_order``), and a vector ends exactly at its
+target (``a_vector_count``).
 
 Showing that a proof can fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3888,6 +3939,9 @@ Each proof was run once on a copy with a fault, which it must reject.
    * - ``pm_quiesce``
      - ``aly_pm_gate`` ignores the open request
      - ``a_wake_open`` fails at step 4
+   * - ``kb_seed_head``
+     - ``aly_kb`` accepts a vector with 128 in flight (``<=`` for ``<`` in ``id_free``)
+     - the induction fails on ``a_flight_limit``
 
 The checker assertions were tried the same way in simulation. With the tie
 fault in a copy, ``dv/tb/run_unit_tests.sh kb_tie`` stopped on
@@ -3896,3 +3950,10 @@ copy, ``dv/tb/top/run_tests.sh large job_two_codewords`` failed on both
 seeds, but on the testbench's own check that no LLR byte is written twice,
 which runs before the clock edge at which ``a_stream_order`` samples. The
 write order assertions have not yet been seen to fire.
+
+The ``kb_seed_head`` fault is caught by the in-flight lemma. A bounded run
+would need about 140 steps to reach a head write at an id whose head has
+not been read, so ``a_head_kept`` itself has not been seen to fail. The
+simulation assertions added with it (``a_flight_count``, ``a_head_kept``,
+``a_vector_order``, ``a_vector_count``) hold in the ``kb`` unit tests and
+have not been tried against a fault.
