@@ -148,8 +148,8 @@ module aly_kb_level_formal
   index_t target;
 
   assign parents = track_two ? 2'd2 : 2'd1;
-  assign points = track_four ? index_t'(4) : index_t'(2);
-  assign target = (track_two || track_four) ? index_t'(4) : index_t'(2);
+  assign points  = track_four ? index_t'(4) : index_t'(2);
+  assign target  = (track_two || track_four) ? index_t'(4) : index_t'(2);
 
   function automatic expect_t child(logic parent, index_t index);
     expect_t result;
@@ -163,17 +163,17 @@ module aly_kb_level_formal
   endfunction
 
   // follow the tracked vector from its forward to its last turn
-  logic push;
-  logic track_push;
-  logic track_open_q;
-  logic track_seen_q;
+  logic  push;
+  logic  track_push;
+  logic  track_open_q;
+  logic  track_seen_q;
   slot_t track_slot_q;
-  logic track_lanes;
-  logic expand_track;
-  logic track_loaded_q;
-  logic track_active;
-  logic track_turn;
-  logic track_done_q;
+  logic  track_lanes;
+  logic  expand_track;
+  logic  track_loaded_q;
+  logic  track_active;
+  logic  track_turn;
+  logic  track_done_q;
 
   assign push = run && up_forward_valid;
   assign track_push = push && up_forward_id == track_id;
@@ -379,12 +379,16 @@ module aly_kb_level_formal
   a_tree_held :
   assert property (@(posedge clk) !(rst_n && u_level.u_merge.valid_q &&
       u_level.u_merge.slot_q == track_slot_q && track_active && !track_done_q) ||
-      pair_expected(u_level.u_merge.final_best));
+      pair_expected(
+      u_level.u_merge.final_best
+  ));
 
   a_pair_held :
   assert property (@(posedge clk) !(rst_n && u_level.merge_valid &&
       u_level.merge_slot == track_slot_q && track_active && !track_done_q) ||
-      pair_expected(u_level.merge_pair));
+      pair_expected(
+      u_level.merge_pair
+  ));
 
   // Strengthen the induction: the tracked store holds each parent's next
   // two children, as they were before the last turn until its refill lands.
@@ -393,7 +397,7 @@ module aly_kb_level_formal
   always_comb begin
     int unsigned waiting;
     store_bad = 1'b0;
-    waiting = 0;
+    waiting   = 0;
     for (int unsigned store = 0; store < STORES; store++) begin
       if (track_seen_q && u_level.complete_q[track_slot_q][store] &&
           u_level.info_q[track_slot_q][store].id == track_id &&
@@ -426,9 +430,11 @@ module aly_kb_level_formal
           if (u_level.loaded_q[track_slot_q][store][p] != (p < 32'(parents))) begin
             store_bad = 1'b1;
           end
-          if (p < 32'(parents) && (!child_matches(u_level.child_q[track_slot_q][store][p].first,
-              child(p[0], index)) || !child_matches(u_level.child_q[track_slot_q][store][p].second,
-              child(p[0], index + 1'b1)))) begin
+          if (p < 32'(parents) && (!child_matches(
+                  u_level.child_q[track_slot_q][store][p].first, child(p[0], index)
+              ) || !child_matches(
+                  u_level.child_q[track_slot_q][store][p].second, child(p[0], index + 1'b1)
+              ))) begin
             store_bad = 1'b1;
           end
         end

@@ -95,8 +95,7 @@ module aly_kb_seed_head_formal
 
   // vectors in flight are those accepted and not yet taken
   a_flight_count :
-  assert property (@(posedge clk) !rst_n ||
-      event_count_t'(u_kb.in_flight_q) == accepts_q - pops_q);
+  assert property (@(posedge clk) !rst_n || event_count_t'(u_kb.in_flight_q) == accepts_q - pops_q);
 
   a_flight_limit :
   assert property (@(posedge clk) !rst_n || u_kb.in_flight_q <= 8'(VECTOR_IDS));
@@ -104,8 +103,11 @@ module aly_kb_seed_head_formal
   // A head is written only after the head 128 vectors older was read in an
   // earlier cycle, so no head is overwritten before its list reads it.
   a_head_kept :
-  assert property (@(posedge clk) !(rst_n && head_write) ||
-      $signed(writes_q - reads_q) < $signed(event_count_t'(VECTOR_IDS)));
+  assert property (@(posedge clk) !(rst_n && head_write) || $signed(
+      writes_q - reads_q
+  ) < $signed(
+      event_count_t'(VECTOR_IDS)
+  ));
 
   c_head_waiting :
   cover property (@(posedge clk) rst_n && head_write && writes_q - reads_q == 9'd8);
