@@ -3901,10 +3901,9 @@ pipeline and the slot occupancy consistent.
 
 The proof is not closed. Its base case holds to depth 4, and
 k-induction at depth 4 still fails, each time on a strengthening lemma in
-a state that the lemmas written so far do not exclude, most recently one
-where the harness has the vector's parents pending while the level sees
-the slot closed. No counterexample from reset has been found. A run takes
-3 to 8 minutes on the loaded machine, and the cover task, which must reach
+a state that the lemmas written so far do not exclude, most recently in
+the cycle that launches the followed vector. No counterexample from reset
+has been found. A run takes 3 to 9 minutes on the loaded machine, and the cover task, which must reach
 the vector's last turn at about step 20, did not finish within 10 minutes,
 so the folder holds an ``OUTSIDE_CI`` file and ``make formal`` skips it.
 Run it with ``sby -f kb_level.sby prove`` from its folder.
