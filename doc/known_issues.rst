@@ -79,7 +79,7 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - bounded write-order proof
-     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. An unbounded proof was tried with abc pdr on a harness that counts, for one context, the bytes of each codeword stream as they enter and as they are strobed, notes every burst by its address and checks that each beat starts where its stream left off and that the job's record follows its marker, its last byte and the response of its last LLR write. It decided none of its assertions within 600 s, neither at full address width nor with every base limited to the low 13 address bits. With the data channel left out, the record checks were still undecided when the run was stopped after 8 minutes. k-induction would need invariants that tie every beat in the beat buffers and every burst in the burst FIFOs to its stream position, and these have not been written, so ``aly_wr_checker`` has no new strengthening assertions. Longer streams and a full beat buffer are left to simulation. No assertion states that a job's record is issued only after the responses of all its LLR writes, so that rule rests on the bounded proof's depth and on the testbench's memory contents. The write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
+     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. An unbounded proof was tried with abc pdr on a harness that counts, for one context, the bytes of each codeword stream as they enter and as they are strobed, notes every burst by its address and checks that each beat starts where its stream left off and that the job's record follows its marker, its last byte and the response of its last LLR write. It decided none of its assertions within 600 s, neither at full address width nor with every base limited to the low 13 address bits. With the data channel left out, the record checks were still undecided when the run was stopped after 8 minutes. k-induction would need invariants that tie every beat in the beat buffers and every burst in the burst FIFOs to its stream position, and these have not been written, so ``aly_wr_checker`` has no new strengthening assertions. Longer streams and a full beat buffer are left to simulation. No assertion or proof checks that a job's record is issued only after the responses of all its LLR writes. The write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
    * - K-best level proof not closed
      - ``dv/formal/kb_level`` is meant to prove that every vector on level 1 keeps exactly its K smallest children, with 2 parents, K = 4 and 2 or 4 points. Its base case holds to depth 4, but k-induction still fails on its own strengthening lemmas, and its cover task did not reach the vector's last turn within 10 minutes, so it runs outside CI. It also leaves out the early reservation, because a free upstream can send parents sooner than the real upstream level, and it assumes that each parent's children come in non-decreasing distance. That a level keeps the K smallest therefore rests on ``a_merge_top_two``, ``a_merge_leaves``, ``a_vector_order`` and ``a_vector_count`` in simulation and on the model comparison. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
    * - seed rule proof
