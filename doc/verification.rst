@@ -3807,9 +3807,10 @@ A later run, with ``ALY_BUILD_JOBS=1`` and the load average near 26 from
 testbench builds and other work, gave these wall-clock times for the
 folders it ran: ``pm_quiesce`` 7 s, ``kb_seed_prep`` 98 s, ``kb_merge``
 346 s and ``kb_seed_head`` 242 s for both its tasks, with peaks of 38, 55,
-62 and 359 MB. ``kb_seed_list`` timed out at 600 s in that run, although
-neither it nor the list stage had changed since it passed in 57 s, so on a
-loaded 2-core host it can fail for lack of time. ``wr_order`` and
+62 and 359 MB. ``kb_seed_list`` timed out at 600 s in that run and passed in
+530 s when run again alone, although neither it nor the list stage had
+changed since it passed in 57 s, so on a loaded host it can fail for lack
+of time. ``wr_order`` and
 ``kb_seed_level`` were not run again.
 
 Write order
