@@ -31,7 +31,7 @@ Targets
    * - 2, CP-OFDM symbol queued behind a DFT-spread symbol
      - Missed in mixed traffic, as design-review finding R16 states. A CP-OFDM symbol that follows an LTE-A 4 × 1,200 DFT-spread symbol waits 7,308 cycles longer at G = 2 and 5,509 at G = 12 (``dfts_mixed_traffic``), against the 3,000-cycle bound. Target 2 is met in each mode alone. Overtaking would need out-of-order completion in four units.
    * - make synth timing at 333 MHz
-     - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist, so the glue of ``aly_top`` and the dispatcher and collector of ``aly_kb_array`` are not synthesized, and paths between units are timed only against the SDC's port delays of 600 ps. Every other unit that finished meets the clock, among them the large build's ``aly_mmse`` (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
+     - Not shown to be met by the K-best engine of the large build. ``aly_kb`` synthesized alone had a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lay on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counted a store freed early by a list launched in the same cycle, and a launch waited for the next level's report. The RTL has since been changed so that the report uses registered state only and each level runs one phase ahead of the level above (``units/aly_kb.rst``). A Yosys cone check shows that no level's launch depends combinationally on another level's, but the engine has not been synthesized again, so its slack is not known. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist, so the glue of ``aly_top`` and the dispatcher and collector of ``aly_kb_array`` are not synthesized, and paths between units are timed only against the SDC's port delays of 600 ps. Every other unit that finished meets the clock, among them the large build's ``aly_mmse`` (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
@@ -44,7 +44,7 @@ Failing tests
    * - test
      - reason
    * - ``make coverage``, lines
-     - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met). The shortfall is mostly in ``aly_mmse`` (77.9%) and ``aly_white`` (88.6%), whose new submodules hold combinational blocks that loop over constant operation tables. Verilator 5.052 unrolls such a block and counts its lines once, at time 0, before the testbench clears the counts at reset, so a block that runs on every cycle reads as never run. A one-module example built with ``--coverage-line`` showed the same: its looping ``always_comb`` block read 0 after seven clocked updates, while a block without the loop read 7. The blocks are not excluded, because each would need its own reason checked line by line.
+     - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met), measured before the coverage builds kept ``always_comb`` blocks whole. Verilator 5.052 had split the blocks of the ``aly_mmse_step`` submodules and the ``aly_white`` solver, which loop over constant tables, so their line counters ran only at time 0, before the counts are cleared at reset. The coverage builds now use ``-fno-split`` (``verification.rst``, Code coverage), but ``make coverage`` has not yet been run on a complete ``make test`` with it.
 
 Weaknesses
 ----------
@@ -85,7 +85,9 @@ Weaknesses
    * - seed rule proof
      - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1), ``kb_seed_list`` and ``kb_seed_head``, which shows that no list head is overwritten before it is read. The step that joins the levels, that a forward between levels always finds a free store, is checked in simulation only, because it depends on the launch timing of two levels and on the early reservation, which no single-level proof can see. Larger K and layer counts were not run.
    * - line coverage and its exclusions
-     - ``make coverage`` counts 21 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions evaluated only at elaboration, or called only from continuous assignments, which Verilator counts once before reset). Without them the line figure would be about 2.5 points lower.
+     - ``make coverage`` counts 17 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions that Verilator evaluates only at elaboration). The four functions called from continuous assignments or folded per loop index are counted again, because the coverage builds reach them at run time.
+   * - line counts of combinational blocks
+     - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - formal proof times under load
