@@ -79,17 +79,19 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - bounded write-order proof
-     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. Longer streams and a full beat buffer are left to simulation. The new write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
-   * - top-two tree proof size
-     - ``dv/formal/kb_merge`` proves the tree result for 4 parents with the tree loaded every cycle. Held results and 8 or more parents did not finish in 5 minutes. That a level keeps the K smallest over its turns is argued in ``verification.rst``, not proved.
+     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. An unbounded proof was tried with abc pdr on a harness that counts, for one context, the bytes of each codeword stream as they enter and as they are strobed, notes every burst by its address and checks that each beat starts where its stream left off and that the job's record follows its marker, its last byte and the response of its last LLR write. It decided none of its assertions within 600 s, neither at full address width nor with every base limited to the low 13 address bits. With the data channel left out, the record checks were still undecided when the run was stopped after 8 minutes. k-induction would need invariants that tie every beat in the beat buffers and every burst in the burst FIFOs to its stream position, and these have not been written, so ``aly_wr_checker`` has no new strengthening assertions. Longer streams and a full beat buffer are left to simulation. No assertion or proof checks that a job's record is issued only after the responses of all its LLR writes. The write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
+   * - K-best level proof not closed
+     - ``dv/formal/kb_level`` is meant to prove that every vector on level 1 keeps exactly its K smallest children, with 2 parents, K = 4 and 2 or 4 points. Its base case holds to depth 4, but k-induction still fails on its own strengthening lemmas, and its cover task did not reach the vector's last turn within 10 minutes, so it runs outside CI. It also leaves out the early reservation, because a free upstream can send parents sooner than the real upstream level, and it assumes that each parent's children come in non-decreasing distance. That a level keeps the K smallest therefore rests on ``a_merge_top_two``, ``a_merge_leaves``, ``a_vector_order`` and ``a_vector_count`` in simulation and on the model comparison. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
    * - seed rule proof
-     - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1) and ``kb_seed_list``. Two steps that join them, that nothing overwrites a list head between its write and its read and that a forward between levels always finds a free store, are checked in simulation only. Larger K and layer counts were not run.
+     - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1), ``kb_seed_list`` and ``kb_seed_head``, which shows that no list head is overwritten before it is read. The step that joins the levels, that a forward between levels always finds a free store, is checked in simulation only, because it depends on the launch timing of two levels and on the early reservation, which no single-level proof can see. Larger K and layer counts were not run.
    * - line coverage and its exclusions
      - ``make coverage`` counts 17 functions of ``dv/coverage/exclusions.tsv`` as excluded, each with its reason (functions that Verilator evaluates only at elaboration). The four functions called from continuous assignments or folded per loop index are counted again, because the coverage builds reach them at run time.
    * - line counts of combinational blocks
      - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
+   * - formal proof times under load
+     - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time on 2 cores
      - ``.ci/run`` took 22 minutes 27 seconds on 8 cores with coverage and formal (``verification.rst``). On 2 cores it was last measured before they were added (51 minutes 56 seconds), so the 2-core margin under 120 minutes is not measured.
    * - unit boundary check before placement
