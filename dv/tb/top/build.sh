@@ -55,8 +55,15 @@ if [ "${ALY_COVERAGE:-0}" = 1 ]; then
   make_options="OPT_FAST=-O2 OPT_GLOBAL=-O2"
 fi
 
-echo "building $build testbench ($top) into $out${coverage:+ with coverage}"
-verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage \
+# ALY_TRACE=1 builds a testbench that can write the unit ports of the small
+# build to a VCD (+trace=FILE) for the power report.
+trace=""
+if [ "${ALY_TRACE:-0}" = 1 ]; then
+  trace="--trace dv/power/units.vlt"
+fi
+
+echo "building $build testbench ($top) into $out${coverage:+ with coverage}${trace:+ with tracing}"
+verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage $trace \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -f "$filelist" -f "$checkers" --top-module "$top" --prefix Valy_top $params \
   -CFLAGS "$optimize -std=c++17 -DTB_NUM_LAYERS=$1 -DTB_NUM_ANTENNAS=$2 -DTB_NUM_ENGINES=$3 -DTB_KBEST_MAX=$4 -DTB_PRB_LIMIT=$5 -DTB_DFTS_EN=$6 -I$root/sw -I$root/dv/model -I$root/dv/tb/top" \

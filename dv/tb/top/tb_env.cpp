@@ -58,6 +58,18 @@ Tb::Tb(VerilatedContext* context, const Options& opts)
 #endif
   dut->rst_n = 0;
   dut->eval();
+
+  // A build with ALY_TRACE=1 writes a VCD of the traced scopes to the file
+  // given by +trace=, from the first reset on.
+#if VM_TRACE
+  const char* trace = context->commandArgsPlusMatch("trace=");
+  if (trace && *trace) {
+    trace_.reset(new VerilatedVcdC);
+    dut->trace(trace_.get(), 99);
+    trace_->open(trace + 7);
+    printf("  tracing to %s\n", trace + 7);
+  }
+#endif
 }
 
 Tb::~Tb() { finish(); }
@@ -66,6 +78,15 @@ void Tb::finish() {
   if (finished_) return;
   finished_ = true;
   dut->final();
+#if VM_TRACE
+  if (trace_) trace_->close();
+#endif
+}
+
+void Tb::dump() {
+#if VM_TRACE
+  if (trace_) trace_->dump(context_->time());
+#endif
 }
 
 std::map<std::string, Activity>& activity_reports() {
@@ -123,6 +144,7 @@ void Tb::step(int cycles) {
     axil.drive(dut.get());
     mem.drive(dut.get());
     dut->eval();
+    dump();
     context_->timeInc(1);
 
     // sample handshakes
@@ -135,6 +157,7 @@ void Tb::step(int cycles) {
     // rising edge
     dut->clk = 1;
     dut->eval();
+    dump();
     context_->timeInc(1);
     ++cycle;
     if (rst_n_) ++cycles_since_release_;

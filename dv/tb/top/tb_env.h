@@ -16,6 +16,9 @@
 
 #include "Valy_top.h"
 #include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
 
 namespace tb {
 
@@ -250,8 +253,12 @@ class Tb {
 
  private:
   void check_reset_outputs();
+  void dump();
 
   VerilatedContext* context_;
+#if VM_TRACE
+  std::unique_ptr<VerilatedVcdC> trace_;
+#endif
   bool finished_ = false;
   bool rst_n_ = false;
   uint64_t cycles_since_release_ = 0;

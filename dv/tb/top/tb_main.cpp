@@ -69,6 +69,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"perf_target2_dfts", tb::test_perf_target2_dfts},
       {"perf_target1_k16_auto", tb::test_perf_target1_k16_auto},
       {"perf_target4", tb::test_perf_target4},
+      {"power_one_third", tb::test_power_one_third},
       {"dfts_lte_two_codewords", tb::test_dfts_lte_two_codewords},
       {"dfts_nr_256qam", tb::test_dfts_nr_256qam},
       {"dfts_sizes", tb::test_dfts_sizes},
@@ -88,7 +89,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
 void usage() {
   fprintf(stderr,
           "usage: Valy_top +test=NAME [+seed=N] [+budget=CYCLES] "
-          "[+wait=PERCENT] [+verilator+rand+reset+2 +verilator+seed+N]\n");
+          "[+wait=PERCENT] [+trace=VCD] [+verilator+rand+reset+2 +verilator+seed+N]\n");
   for (const auto& test : tests()) fprintf(stderr, "  %s\n", test.first.c_str());
 }
 
@@ -98,6 +99,9 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
+#if VM_TRACE
+  context->traceEverOn(true);
+#endif
 
   // arguments
   tb::Options options;

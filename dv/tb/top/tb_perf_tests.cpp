@@ -322,4 +322,50 @@ void test_perf_target4(Tb& tb) {
   ++tb.checks;
 }
 
+// One paced slot at one third of the build's PRB limit, for the activity of
+// the power report. It checks the data and measures no target.
+void test_power_one_third(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  const uint64_t released = tb.cycle - 2;
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 10;
+  tb.mem.read_latency_min = 10;
+  tb.mem.read_latency_max = 40;
+  Driver driver(tb, 0x08000000u);
+  driver.start();
+  tb.axil.wr(ALY_REG_PM_IDLE, 16);
+  tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
+  Allocator allocator(0x10000000u);
+
+  // one paced job, every record of a symbol credited at the symbol's start
+  JobSpec spec = full_slot(ALY_KBEST_8, tb.options.seed % 2 ? ALY_GRAN_12 : ALY_GRAN_2);
+  spec.layers = tb.build.layers;
+  spec.prb = tb.build.prb_limit / 3;
+  spec.paced = true;
+  Job job = make_job(tb, allocator, spec, 0);
+  const uint64_t start = tb.cycle + 200;
+  const size_t per_symbol = job.paced_records.size() / spec.symbols;
+  std::vector<uint64_t> cycles;
+  for (size_t r = 0; r < job.paced_records.size(); ++r)
+    cycles.push_back(start + (r / per_symbol) * SYMBOL_CYCLES);
+  Pacer pacer(tb);
+  pacer.install();
+  pacer.add_job(job, cycles);
+  tb.note("one slot of " + describe(spec) + ", ENGINE_MODE 0, PM_IDLE 16");
+  driver.submit(job);
+
+  // run to the end of the slot
+  const uint64_t end = start + 14 * SYMBOL_CYCLES;
+  while (!driver.pending.empty() || tb.cycle < end) {
+    if (tb.cycle > end + 400000) tb.fail("the one-third load slot did not complete");
+    if (driver.pending.empty())
+      tb.step((int)std::min<uint64_t>(1000, end - tb.cycle));
+    else
+      pacer.pump(driver);
+  }
+  report_counts(tb, driver.checked, driver.llr_bytes_checked);
+  printf("RESULT power run, %llu cycles from reset release\n",
+         (unsigned long long)(tb.cycle - released));
+  ++tb.checks;
+}
+
 }  // namespace tb
