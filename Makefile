@@ -13,7 +13,7 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint lint-format elab test coverage formal synth pnr mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test coverage formal synth pnr power mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -72,6 +72,21 @@ pnr:
 	scripts/pnr.sh large $(BUILD)/pnr/large; large=$$?; \
 	scripts/pnr.sh small $(BUILD)/pnr/small; small=$$?; \
 	exit $$((large | small))
+
+# OpenSTA power of the small build's unit netlists at one-third load, outside
+# CI. NETLISTS names a synthesis folder of the small build; without it the
+# units missing from $(BUILD)/syn/small are synthesized first.
+POWER_UNITS := aly_pm aly_cfg aly_rd aly_qr aly_mmse aly_lin aly_kb_array aly_llr aly_wr
+
+power:
+	@if [ -z "$(NETLISTS)" ]; then \
+	  missing=""; \
+	  for unit in $(POWER_UNITS); do \
+	    [ -s $(BUILD)/syn/small/results/asap7/small_$$unit/base/1_2_yosys.v ] || missing="$$missing $$unit"; \
+	  done; \
+	  [ -z "$$missing" ] || scripts/synth.sh small $(BUILD)/syn/small $$missing || true; \
+	fi
+	scripts/power.sh $(or $(NETLISTS),$(BUILD)/syn/small) $(BUILD)/power $(POWER_UNITS)
 
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Unit stimulus from a top-level VCD, for netlist power simulation."""
+
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "netlist"))
+from make_tb import ports  # noqa: E402
+
+SCOPE = ("TOP", "aly_top_small", "u_top")
+INSTANCES = {
+    "aly_pm": "u_pm",
+    "aly_cfg": "u_cfg",
+    "aly_rd": "u_rd",
+    "aly_qr": "u_qr",
+    "aly_mmse": "u_mmse",
+    "aly_lin": "u_lin",
+    "aly_kb_array": "u_kb_array",
+    "aly_llr": "u_llr",
+    "aly_wr": "u_wr",
+}
+CLOCKS = ("clk", "engine_clk")
+
+# One VCD time step of the testbench is half a 3,000 ps cycle. Data inputs
+# change 100 ps after the step, so a clock edge in the same step always
+# samples the old value, as in the RTL run.
+HALF_PS = 1500
+DATA_PS = 100
+
+
+def read_header(handle):
+    scope, found = [], {}
+    for line in handle:
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "$scope":
+            scope.append(words[2])
+        elif words[0] == "$upscope":
+            scope.pop()
+        elif words[0] == "$var":
+            width, code, name = int(words[2]), words[3], words[4]
+            found.setdefault(code, []).append((tuple(scope), name, width))
+        elif words[0] == "$enddefinitions":
+            return found
+    sys.exit("replay: no $enddefinitions in the trace")
+
+
+def netlist_scopes(netlist, top):
+    """Paths of the netlist's own module instances below the top."""
+    text = open(netlist).read()
+    bodies = {}
+    for match in re.finditer(r"^module\s+\\?(\S+?)\s*\(.*?^endmodule", text, re.S | re.M):
+        bodies[match.group(1)] = match.group(0)
+    paths, pending = ["dut"], [("dut", top)]
+    while pending:
+        path, module = pending.pop()
+        for kind, name in re.findall(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", bodies[module], re.M):
+            kind = kind.lstrip("\\")
+            if kind in bodies:
+                child = f"{path}.{name} " if name.startswith("\\") else f"{path}.{name}"
+                paths.append(child)
+                pending.append((child.strip(), kind))
+    return paths
+
+
+def write_testbench(path, top, found, stimulus, dump, scopes):
+    inputs = [(w, n) for d, w, n in found if d == "input"]
+    lines = ["`timescale 1ps / 1ps", "", "module tb;"]
+    lines += [f"  reg [{w - 1}:0] {n} = '0;" for w, n in inputs]
+    lines += [f"  wire [{w - 1}:0] {n};" for d, w, n in found if d == "output"]
+    widest = max(w for w, n in inputs)
+    lines += ["  reg [63:0] at;", "  integer index;", f"  reg [{widest - 1}:0] value;"]
+    lines += ["  integer file;", "  integer count;", "  integer changes = 0;", ""]
+    lines += [f"  {top} dut ("]
+    lines += [",\n".join(f"      .{n}({n})" for d, w, n in found)]
+    lines += ["  );", ""]
+
+    lines += ["  // apply every recorded change at its own time", "  initial begin"]
+    # dump the nets of the netlist's own modules, not those inside the cells
+    lines += [f'    $dumpfile("{dump}");']
+    lines += [f"    $dumpvars(1, {scope});" for scope in scopes]
+    lines += [f'    file = $fopen("{stimulus}", "r");']
+    lines += ["    count = $fscanf(file, \"%d %d %h\\n\", at, index, value);"]
+    lines += ["    while (count == 3) begin", "      if (at > $time) #(at - $time);", "      case (index)"]
+    lines += [f"        {i}: {n} = value;" for i, (w, n) in enumerate(inputs)]
+    lines += ["      endcase", "      changes = changes + 1;"]
+    lines += ["      count = $fscanf(file, \"%d %d %h\\n\", at, index, value);", "    end"]
+    lines += [f'    $display("replay: {top}, %0d changes applied up to %0t ps", changes, $time);']
+    lines += ["    #(1000);", "    $finish;", "  end", "endmodule"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def main():
+    trace, netlists, work = sys.argv[1:4]
+    units = sys.argv[4:]
+    with open(trace) as handle:
+        codes = read_header(handle)
+
+        # map trace codes to unit inputs and to the ungated clock
+        targets, clock_code, gated = {}, None, {}
+        inputs = {}
+        for unit in units:
+            netlist = os.path.join(netlists, f"results/asap7/small_{unit}/base/1_2_yosys.v")
+            found = ports(netlist, unit)
+            inputs[unit] = [(w, n) for d, w, n in found if d == "input"]
+            index = {n: i for i, (w, n) in enumerate(inputs[unit])}
+            os.makedirs(os.path.join(work, unit), exist_ok=True)
+            write_testbench(os.path.join(work, unit, "tb.v"), unit, found,
+                            os.path.join(work, unit, "stimulus.txt"),
+                            os.path.join(work, unit, "netlist.vcd"),
+                            netlist_scopes(netlist, unit))
+
+            # the unit's own clock is its engine clock where it has one
+            own = "engine_clk" if "engine_clk" in index else "clk"
+            scope = SCOPE + (INSTANCES[unit],)
+            traced = set()
+            for code, names in codes.items():
+                for where, name, width in names:
+                    if where == scope and name in index:
+                        targets.setdefault(code, []).append((unit, index[name], name == own))
+                        traced.add(name)
+                    if where == SCOPE + ("u_cfg",) and name == "clk":
+                        clock_code = code
+            gated[unit] = 0
+            missing = sorted(set(index) - traced)
+            if missing:
+                sys.exit(f"replay: {unit} inputs not in the trace: {' '.join(missing)}")
+        if clock_code is None:
+            sys.exit("replay: the ungated clock (u_cfg.clk) is not in the trace")
+
+        # stream the changes into one stimulus file per unit
+        outputs = {u: open(os.path.join(work, u, "stimulus.txt"), "w") for u in units}
+        step, cycles, values = 0, 0, {}
+        for line in handle:
+            if line[0] == "#":
+                step = int(line[1:])
+                continue
+            if line[0] == "b":
+                bits, code = line[1:].split()
+            elif line[0] in "01xz":
+                bits, code = line[0], line[1:].strip()
+            else:
+                continue
+            bits = bits.replace("x", "0").replace("z", "0")
+            rising = bits == "1" and values.get(code) == "0"
+            values[code] = bits
+            if code == clock_code and rising:
+                cycles += 1
+            for unit, index, own in targets.get(code, ()):
+                name = inputs[unit][index][1]
+                at = step * HALF_PS + (0 if name in CLOCKS else DATA_PS)
+                outputs[unit].write(f"{at} {index} {int(bits, 2):x}\n")
+                if own and rising:
+                    gated[unit] += 1
+        for handle_out in outputs.values():
+            handle_out.close()
+
+    # gate-open fraction from the edges of each unit's own clock
+    with open(os.path.join(work, "gates.txt"), "w") as summary:
+        summary.write(f"cycles {cycles}\n")
+        for unit in units:
+            fraction = gated[unit] / cycles if cycles else 0.0
+            summary.write(f"{unit} {gated[unit]} {fraction:.4f}\n")
+            print(f"replay: {unit}, clock edges on {gated[unit]} of {cycles} cycles "
+                  f"({100 * fraction:.1f}%)")
+
+
+if __name__ == "__main__":
+    main()

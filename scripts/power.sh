@@ -1,0 +1,176 @@
+#!/usr/bin/env bash
+# Power of the small build's unit netlists at one-third load
+set -uo pipefail
+
+netlists=${1:?usage: power.sh <netlist folder> [work folder] [units]}
+work=${2:-build/power}
+shift $(($# < 2 ? $# : 2))
+root=$(cd "$(dirname "$0")/.." && pwd)
+if [ $# -gt 0 ]; then
+  units=("$@")
+else
+  units=(aly_pm aly_cfg aly_rd aly_qr aly_mmse aly_lin aly_kb_array aly_llr aly_wr)
+fi
+test=power_one_third
+seed=${ALY_POWER_SEED:-0}
+
+: "${FLOW_HOME:?set FLOW_HOME to the flow folder of OpenROAD-flow-scripts}"
+export TMPDIR=/tmp
+for tool in verilator iverilog vvp sta python3; do
+  if ! command -v $tool >/dev/null; then
+    echo "power: FAIL, $tool not found"
+    exit 1
+  fi
+done
+netlists=$(cd "$netlists" 2>/dev/null && pwd) || {
+  echo "power: FAIL, no netlist folder $1"
+  exit 1
+}
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+flow=(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD=small)
+libs=$(cd "$work" && "${flow[@]}" print-TC_NLDM_LIB_FILES print-ADDITIONAL_LIBS |
+  sed -n 's/^\(TC_NLDM_LIB_FILES\|ADDITIONAL_LIBS\): //p' | tr '\n' ' ')
+failed=0
+
+# split the units into those with a netlist and those without
+present=()
+absent=()
+for unit in "${units[@]}"; do
+  if [ -s "$netlists/results/asap7/small_$unit/base/1_2_yosys.v" ]; then
+    present+=("$unit")
+  else
+    absent+=("$unit")
+    echo "power: $unit not covered, no netlist in $netlists"
+  fi
+done
+if [ ${#present[@]} -eq 0 ]; then
+  echo "power: FAIL, no unit netlist found"
+  exit 1
+fi
+
+# Build the small testbench with unit port tracing. A copy of an earlier
+# build is given as ALY_REUSE, so only the changed files are compiled again.
+reuse=""
+if [ -x "$work/tb/Valy_top" ]; then
+  rm -rf "$work/tb_reuse"
+  cp -a "$work/tb" "$work/tb_reuse"
+  reuse=$work/tb_reuse
+fi
+echo "power: building the traced small testbench, log in $work/tb_build.log"
+if ! ALY_TRACE=1 ALY_OUT="$work/tb" ALY_REUSE="$reuse" "$root/dv/tb/top/build.sh" small >"$work/tb_build.log" 2>&1; then
+  echo "power: FAIL, testbench build, see $work/tb_build.log"
+  tail -20 "$work/tb_build.log"
+  exit 1
+fi
+
+# run the one-third load slot at RTL and record the unit ports
+echo "power: running $test seed $seed at RTL, log in $work/rtl.log"
+"$work/tb/Valy_top" +test=$test +seed="$seed" +trace="$work/top.vcd" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" >"$work/rtl.log" 2>&1
+if ! grep -q "^PASS" "$work/rtl.log"; then
+  echo "power: FAIL, the RTL run did not pass"
+  tail -5 "$work/rtl.log"
+  exit 1
+fi
+grep -E "^RESULT|^PASS|one slot of" "$work/rtl.log"
+
+# split the trace into one stimulus per unit and count gated clock edges
+echo "power: splitting the trace for ${present[*]}"
+if ! python3 "$root/dv/power/replay.py" "$work/top.vcd" "$netlists" "$work" "${present[@]}"; then
+  echo "power: FAIL, the trace could not be split"
+  exit 1
+fi
+rm -f "$work/top.vcd"
+
+# simulate one netlist and let OpenSTA compute its power
+power_unit() {
+  local unit=$1
+  local dir=$work/$unit
+  local netlist=$netlists/results/asap7/small_$unit/base/1_2_yosys.v
+  rm -f "$dir/done"
+
+  echo "power: simulating the $unit netlist, log in $dir/sim.log"
+  if ! iverilog -g2012 -o "$dir/sim.vvp" -s tb "$dir/tb.v" "$netlist" \
+    "$root/dv/netlist/aly_macro_models.v" "$cells"/*RVT*.v "$cells/empty.v" >"$dir/compile.log" 2>&1; then
+    echo "power: $unit FAILED, compile errors in $dir/compile.log"
+    return 1
+  fi
+  if ! timeout "${ALY_POWER_TIMEOUT:-14400}" vvp -n "$dir/sim.vvp" >"$dir/sim.log" 2>&1 ||
+    ! grep -q "^replay: $unit" "$dir/sim.log"; then
+    echo "power: $unit FAILED, netlist simulation, see $dir/sim.log"
+    return 1
+  fi
+  grep "^replay:" "$dir/sim.log"
+
+  # The SDC clock sets the period. The VCD annotates every net, the clock
+  # pin included, so a closed gate shows as a clock that does not toggle.
+  echo "power: OpenSTA power of $unit"
+  cat >"$dir/power.tcl" <<TCL
+foreach lib {$libs} { read_liberty \$lib }
+read_verilog $netlist
+link_design $unit
+read_sdc $root/syn/constraint.sdc
+read_vcd -scope tb/dut $dir/netlist.vcd
+report_activity_annotation
+report_power -digits 6
+TCL
+  sta -no_init -no_splash -exit "$dir/power.tcl" >"$dir/power.txt" 2>&1
+  rm -f "$dir/netlist.vcd"
+  if ! grep -q "^Total " "$dir/power.txt" || ! grep -q "^Macro " "$dir/power.txt"; then
+    echo "power: $unit FAILED, no power report in $dir/power.txt"
+    return 1
+  fi
+  touch "$dir/done"
+}
+
+# run up to ALY_POWER_JOBS units at once
+jobs=${ALY_POWER_JOBS:-1}
+for unit in "${present[@]}"; do
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  power_unit "$unit" &
+done
+wait
+covered=()
+for unit in "${present[@]}"; do
+  if [ -f "$work/$unit/done" ]; then
+    covered+=("$unit")
+  else
+    failed=$((failed + 1))
+  fi
+done
+
+# one line per unit, macros apart, in milliwatts
+echo
+echo "power: $test seed $seed, $(sed -n 's/^cycles //p' "$work/gates.txt") cycles of the small build at one-third load"
+echo "power: typical corner, no clock tree (pre-placement netlists), zero-delay simulation without glitches"
+printf "%-14s %10s %10s %10s %10s %10s %10s\n" unit internal switching leakage macros total gate_open
+for unit in "${covered[@]}"; do
+  awk -v unit="$unit" -v gate="$(awk -v u="$unit" '$1 == u {print $3}' "$work/gates.txt")" '
+    $1 == "Macro" { macro = $5 }
+    $1 == "Total" { internal = $2; switching = $3; leakage = $4; total = $5; found = 1 }
+    END {
+      if (!found) exit 1
+      # the totals hold the macros, so take them out of each column
+      printf "%-14s %10.4f %10.4f %10.4f %10.4f %10.4f %9.1f%%\n", unit,
+        1e3 * (internal - mi), 1e3 * (switching - ms), 1e3 * (leakage - ml), 1e3 * macro,
+        1e3 * total, 100 * gate
+    }
+    $1 == "Macro" { mi = $2; ms = $3; ml = $4 }' "$work/$unit/power.txt" || {
+    echo "power: $unit FAILED, unparsed power report"
+    failed=$((failed + 1))
+  }
+done
+echo "power: milliwatts; gate_open is the fraction of cycles with an edge on the unit's own clock"
+
+for unit in "${absent[@]}"; do
+  echo "power: $unit not covered, no netlist"
+done
+if [ $((failed + ${#absent[@]})) -ne 0 ]; then
+  echo "power: FAIL, $failed units failed and ${#absent[@]} have no netlist"
+  exit 1
+fi
+echo "power: report complete for ${#covered[@]} units"
