@@ -9,14 +9,15 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 if [ $# -gt 0 ]; then
   units=("$@")
 else
-  units=(aly_pm aly_cfg aly_rd aly_qr aly_mmse aly_lin aly_kb_array aly_llr aly_wr)
+  units=(aly_rd aly_cfg aly_pm aly_llr aly_lin aly_wr aly_qr aly_mmse aly_kb_array)
 fi
 test=power_one_third
 seed=${ALY_POWER_SEED:-0}
+cycles=${ALY_POWER_CYCLES:-0}
 
 : "${FLOW_HOME:?set FLOW_HOME to the flow folder of OpenROAD-flow-scripts}"
 export TMPDIR=/tmp
-for tool in verilator iverilog vvp sta python3; do
+for tool in verilator iverilog vvp yosys sta python3; do
   if ! command -v $tool >/dev/null; then
     echo "power: FAIL, $tool not found"
     exit 1
@@ -28,7 +29,6 @@ netlists=$(cd "$netlists" 2>/dev/null && pwd) || {
 }
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 flow=(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD=small)
 libs=$(cd "$work" && "${flow[@]}" print-TC_NLDM_LIB_FILES print-ADDITIONAL_LIBS |
   sed -n 's/^\(TC_NLDM_LIB_FILES\|ADDITIONAL_LIBS\): //p' | tr '\n' ' ')
@@ -78,7 +78,7 @@ grep -E "^RESULT|^PASS|one slot of" "$work/rtl.log"
 
 # split the trace into one stimulus per unit and count gated clock edges
 echo "power: splitting the trace for ${present[*]}"
-if ! python3 "$root/dv/power/replay.py" "$work/top.vcd" "$netlists" "$work" "${present[@]}"; then
+if ! python3 "$root/dv/power/replay.py" "$work/top.vcd" "$netlists" "$work" "$cycles" "${present[@]}"; then
   echo "power: FAIL, the trace could not be split"
   exit 1
 fi
@@ -92,17 +92,17 @@ power_unit() {
   rm -f "$dir/done"
 
   echo "power: simulating the $unit netlist, log in $dir/sim.log"
-  if ! iverilog -g2012 -o "$dir/sim.vvp" -s tb "$dir/tb.v" "$netlist" \
-    "$root/dv/netlist/aly_macro_models.v" "$cells"/*RVT*.v "$cells/empty.v" >"$dir/compile.log" 2>&1; then
+  if ! iverilog -g2012 -o "$dir/sim.vvp" -s tb "$dir/tb.v" "$netlist" "$work/cells.v" \
+    "$root/dv/power/aly_clock_gate_model.v" "$root/dv/netlist/aly_macro_models.v" >"$dir/compile.log" 2>&1; then
     echo "power: $unit FAILED, compile errors in $dir/compile.log"
     return 1
   fi
-  if ! timeout "${ALY_POWER_TIMEOUT:-14400}" vvp -n "$dir/sim.vvp" >"$dir/sim.log" 2>&1 ||
-    ! grep -q "^replay: $unit" "$dir/sim.log"; then
+  if ! timeout --foreground "${ALY_POWER_TIMEOUT:-14400}" vvp -n "$dir/sim.vvp" >"$dir/sim.log" 2>&1 ||
+    ! grep -q "^replay: $unit done" "$dir/sim.log"; then
     echo "power: $unit FAILED, netlist simulation, see $dir/sim.log"
     return 1
   fi
-  grep "^replay:" "$dir/sim.log"
+  grep "^replay: $unit done" "$dir/sim.log"
 
   # The SDC clock sets the period. The VCD annotates every net, the clock
   # pin included, so a closed gate shows as a clock that does not toggle.
@@ -122,8 +122,29 @@ TCL
     echo "power: $unit FAILED, no power report in $dir/power.txt"
     return 1
   fi
+
+  # Every pin must take its activity from the simulation. A pin left to
+  # OpenSTA's default activity would make the figure a guess.
+  local annotated unannotated
+  annotated=$(awk '$1 == "vcd" {print $2}' "$dir/power.txt")
+  unannotated=$(awk '$1 == "unannotated" {print $2}' "$dir/power.txt")
+  if [ -z "$annotated" ] || [ -z "$unannotated" ] || [ "$unannotated" -gt $((annotated / 100)) ]; then
+    echo "power: $unit FAILED, ${unannotated:-unknown} pins without activity from the simulation (${annotated:-none} with)"
+    return 1
+  fi
+  echo "power: $unit, $annotated pins annotated from the simulation, $unannotated not"
   touch "$dir/done"
 }
+
+# Build cell models from the Liberty functions. They simulate about four
+# times faster in Icarus than the platform's Verilog models, whose flops are
+# primitives with timing checks.
+echo "power: cell models from the Liberty files"
+stdcells=$(cd "$work" && "${flow[@]}" print-TC_NLDM_LIB_FILES | sed -n 's/^TC_NLDM_LIB_FILES: //p')
+if ! yosys -q -p "$(for lib in $stdcells; do echo "read_liberty -ignore_miss_func $lib;"; done) write_verilog -noattr $work/cells.v" >"$work/cells.log" 2>&1; then
+  echo "power: FAIL, cell models, see $work/cells.log"
+  exit 1
+fi
 
 # run up to ALY_POWER_JOBS units at once
 jobs=${ALY_POWER_JOBS:-1}

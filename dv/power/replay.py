@@ -2,7 +2,6 @@
 """Unit stimulus from a top-level VCD, for netlist power simulation."""
 
 import os
-import re
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "netlist"))
@@ -47,55 +46,41 @@ def read_header(handle):
     sys.exit("replay: no $enddefinitions in the trace")
 
 
-def netlist_scopes(netlist, top):
-    """Paths of the netlist's own module instances below the top."""
-    text = open(netlist).read()
-    bodies = {}
-    for match in re.finditer(r"^module\s+\\?(\S+?)\s*\(.*?^endmodule", text, re.S | re.M):
-        bodies[match.group(1)] = match.group(0)
-    paths, pending = ["dut"], [("dut", top)]
-    while pending:
-        path, module = pending.pop()
-        for kind, name in re.findall(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", bodies[module], re.M):
-            kind = kind.lstrip("\\")
-            if kind in bodies:
-                child = f"{path}.{name} " if name.startswith("\\") else f"{path}.{name}"
-                paths.append(child)
-                pending.append((child.strip(), kind))
-    return paths
-
-
-def write_testbench(path, top, found, stimulus, dump, scopes):
+def write_testbench(path, top, found, stimulus, dump):
     inputs = [(w, n) for d, w, n in found if d == "input"]
     lines = ["`timescale 1ps / 1ps", "", "module tb;"]
     lines += [f"  reg [{w - 1}:0] {n} = '0;" for w, n in inputs]
     lines += [f"  wire [{w - 1}:0] {n};" for d, w, n in found if d == "output"]
     widest = max(w for w, n in inputs)
-    lines += ["  reg [63:0] at;", "  integer index;", f"  reg [{widest - 1}:0] value;"]
+    lines += ["  reg [63:0] at;", "  reg [63:0] report = 0;", "  integer index;"]
+    lines += [f"  reg [{widest - 1}:0] value;"]
     lines += ["  integer file;", "  integer count;", "  integer changes = 0;", ""]
     lines += [f"  {top} dut ("]
     lines += [",\n".join(f"      .{n}({n})" for d, w, n in found)]
     lines += ["  );", ""]
 
     lines += ["  // apply every recorded change at its own time", "  initial begin"]
-    # dump the nets of the netlist's own modules, not those inside the cells
-    lines += [f'    $dumpfile("{dump}");']
-    lines += [f"    $dumpvars(1, {scope});" for scope in scopes]
+    lines += [f'    $dumpfile("{dump}");', "    $dumpvars(0, dut);"]
     lines += [f'    file = $fopen("{stimulus}", "r");']
     lines += ["    count = $fscanf(file, \"%d %d %h\\n\", at, index, value);"]
-    lines += ["    while (count == 3) begin", "      if (at > $time) #(at - $time);", "      case (index)"]
+    lines += ["    while (count == 3) begin", "      if (at > $time) #(at - $time);"]
+    lines += ["      if ($time >= report) begin"]
+    lines += [f'        $display("replay: {top}, cycle %0d", $time / {2 * HALF_PS});', "        $fflush;"]
+    lines += [f"        report = report + {2 * HALF_PS * 10000};", "      end"]
+    lines += ["      case (index)"]
     lines += [f"        {i}: {n} = value;" for i, (w, n) in enumerate(inputs)]
     lines += ["      endcase", "      changes = changes + 1;"]
     lines += ["      count = $fscanf(file, \"%d %d %h\\n\", at, index, value);", "    end"]
-    lines += [f'    $display("replay: {top}, %0d changes applied up to %0t ps", changes, $time);']
+    lines += [f'    $display("replay: {top} done, %0d changes applied up to %0t ps", changes, $time);']
     lines += ["    #(1000);", "    $finish;", "  end", "endmodule"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
 
 def main():
-    trace, netlists, work = sys.argv[1:4]
-    units = sys.argv[4:]
+    trace, netlists, work, limit = sys.argv[1:5]
+    units = sys.argv[5:]
+    limit = int(limit)
     with open(trace) as handle:
         codes = read_header(handle)
 
@@ -110,8 +95,7 @@ def main():
             os.makedirs(os.path.join(work, unit), exist_ok=True)
             write_testbench(os.path.join(work, unit, "tb.v"), unit, found,
                             os.path.join(work, unit, "stimulus.txt"),
-                            os.path.join(work, unit, "netlist.vcd"),
-                            netlist_scopes(netlist, unit))
+                            os.path.join(work, unit, "netlist.vcd"))
 
             # the unit's own clock is its engine clock where it has one
             own = "engine_clk" if "engine_clk" in index else "clk"
@@ -138,6 +122,10 @@ def main():
             if line[0] == "#":
                 step = int(line[1:])
                 continue
+
+            # a limit of 0 takes every cycle of the trace
+            if limit and cycles >= limit:
+                break
             if line[0] == "b":
                 bits, code = line[1:].split()
             elif line[0] in "01xz":
