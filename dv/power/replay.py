@@ -143,7 +143,11 @@ def main():
                 outputs[unit].write(f"{at} {index} {int(bits, 2):x}\n")
                 if own and rising:
                     gated[unit] += 1
-        for handle_out in outputs.values():
+        # Mark the end of the window with an index that no input has, so
+        # the simulation runs to it even when the unit's last input change
+        # comes earlier.
+        for unit, handle_out in outputs.items():
+            handle_out.write(f"{step * HALF_PS} {len(inputs[unit])} 0\n")
             handle_out.close()
 
     # gate-open fraction from the edges of each unit's own clock
