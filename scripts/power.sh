@@ -14,6 +14,7 @@ fi
 test=power_one_third
 seed=${ALY_POWER_SEED:-0}
 cycles=${ALY_POWER_CYCLES:-0}
+period=$(sed -n 's/^set clock_period //p' "$root/syn/constraint.sdc")
 
 : "${FLOW_HOME:?set FLOW_HOME to the flow folder of OpenROAD-flow-scripts}"
 export TMPDIR=/tmp
@@ -104,14 +105,15 @@ power_unit() {
   fi
   grep "^replay: $unit done" "$dir/sim.log"
 
-  # The SDC clock sets the period. The VCD annotates every net, the clock
-  # pin included, so a closed gate shows as a clock that does not toggle.
+  # Give the period by a virtual clock instead of the SDC. OpenSTA takes the
+  # activity of a pin on a defined clock from the clock itself, so with the
+  # SDC clock on the clk port a closed gate would not show.
   echo "power: OpenSTA power of $unit"
   cat >"$dir/power.tcl" <<TCL
 foreach lib {$libs} { read_liberty \$lib }
 read_verilog $netlist
 link_design $unit
-read_sdc $root/syn/constraint.sdc
+create_clock -name clk -period $period
 read_vcd -scope tb/dut $dir/netlist.vcd
 report_activity_annotation
 report_power -digits 6
