@@ -1009,3 +1009,233 @@ The following have not been run:
        are not placed, and no path between units is timed end to end
    * - top-level test on the netlist
      - not run, because ``aly_top`` is not synthesized as one netlist
+
+Power
+-----
+
+OpenSTA computes the power of each unit of the small build from the unit's
+synthesized netlist and the switching activity of a simulation of that
+netlist at one-third load. The activity comes from the top-level test
+``power_one_third``. The top-level testbench, built with ``ALY_TRACE=1``,
+writes the signals at the top of every unit to a VCD
+(``dv/power/units.vlt``), and ``dv/power/replay.py`` turns that trace into
+one stimulus file per unit, with every change of every input port at its
+own time. The clock input of a unit is recorded like its other inputs, so
+the netlist is clocked by the gated clock that ``aly_pm`` gives it
+(``unit_clk``) and sees no edge while its gate is closed. Icarus Verilog
+simulates each netlist from its stimulus and writes a VCD, and OpenSTA reads
+the netlist, ``syn/constraint.sdc`` and that VCD and reports the power.
+
+You run it from the repository root with the work folder of a small-build
+``scripts/synth.sh`` run, because netlists are not committed:
+
+.. code-block:: sh
+
+   export FLOW_HOME=<OpenROAD-flow-scripts>/flow
+   make power NETLISTS=<work>
+
+Without ``NETLISTS``, ``make power`` first synthesizes the units missing
+from ``build/syn/small`` and then uses that folder. It calls
+``scripts/power.sh``, which takes the netlist folder, a work folder and,
+optionally, the units:
+
+.. code-block:: sh
+
+   ALY_POWER_JOBS=2 scripts/power.sh <work> build/power aly_wr aly_llr
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``ALY_POWER_JOBS``
+     - 1
+     - netlists simulated at once
+   * - ``ALY_POWER_CYCLES``
+     - 0 (every cycle)
+     - cycles replayed from the start of the trace
+   * - ``ALY_POWER_SEED``
+     - 0
+     - seed of ``power_one_third``
+   * - ``ALY_POWER_TIMEOUT``
+     - 14,400
+     - seconds allowed for one netlist simulation
+
+The script fails if a unit has no netlist, if the RTL run fails, or if a
+netlist simulation or a power report fails or leaves more than 1% of the
+pins without activity from the simulation. It still prints every unit that
+finished.
+
+Activity
+~~~~~~~~
+
+``power_one_third`` runs one slot at one third of the build's PRB limit.
+For the small build that is a paced CP-OFDM job of 35 PRB (420
+subcarriers), 2 layers, 256-QAM, K = 8 and G = 2 with 12 data symbols. Each
+symbol is credited at the start of its symbol period of 11,893 cycles, and
+a slot lasts 14 periods. ENGINE_MODE is 0, GATE_EN is set, PM_IDLE is 16
+and the memory model inserts 10% wait states. The test checks every LLR
+byte against the model and is part of ``make test`` for the small build.
+
+The netlists are simulated with cell models that Yosys builds from the
+functions in the typical-corner Liberty files. ``ICGx1`` is described there
+by a state table, which Yosys skips, so ``dv/power/aly_clock_gate_model.v``
+models it. The macros use the models of ``dv/netlist/aly_macro_models.v``.
+The simulation has no delays, and a data input changes 100 ps after the
+clock edge of its cycle.
+
+OpenSTA reads the typical-corner Liberty files (0.7 V, 25 °C) and the macro
+Liberty files, takes the 3.0 ns period from the SDC and annotates every pin
+from the VCD, the clock pins included. The figures therefore leave out the
+following:
+
+* the clock tree, because the netlists are taken before CTS and their
+  clock nets are ideal (the Clock group holds only the clock gates of
+  ``aly_pm``),
+* wire capacitance, because nothing is placed, so switching power counts
+  pin capacitance only,
+* glitches, because the simulation has no delays,
+* the glue of ``aly_top`` and every unit without a netlist.
+
+The power of the register-file and SRAM macros comes from the platform's
+fake macro Liberty files, which are placeholders.
+
+Results
+~~~~~~~
+
+The table gives the power of every unit of the small build that had a
+netlist, in µW. The netlists are those that ``scripts/synth.sh small
+<work>`` produced from commit d30ff0d. ``aly_pm``, ``aly_lin`` and
+``aly_wr`` were measured with the scripts of commit 355ccfb by
+
+.. code-block:: sh
+
+   ALY_POWER_JOBS=2 ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power aly_lin aly_wr aly_pm
+
+and ``aly_rd`` and ``aly_cfg`` with the scripts of commit 0aecdf1 by
+
+.. code-block:: sh
+
+   ALY_POWER_JOBS=2 ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power
+
+Commit 0aecdf1 gave OpenSTA the clock of the SDC, and OpenSTA takes the
+activity of a pin on a defined clock from the clock, not from the VCD.
+That is exact for the ungated ``aly_cfg``, and it overstates the clock-pin
+power of ``aly_rd``, whose gate was open on 99.6% of the window, by at most
+0.4%. The same commit ended a simulation at the unit's last input change,
+which for these two units, whose clocks run to the end of the window,
+moved the end by 1.5 ns in 72 µs. ``aly_llr`` has a netlist but was not
+measured with the current scripts for lack of time.
+
+The activity covers the first 24,000 of the 166,775 cycles of
+``power_one_third`` with seed 0, counted from the first reset. They hold
+reset, register setup, and data symbols 0 and 1 of the slot with all their
+processing. Internal, switching
+and leakage power leave out the macros, whose total is given on its own.
+Gate open is the fraction of cycles with a rising edge on the unit's own
+clock, in the window and over the whole test. The whole-test figures come
+from the splitting step of the same script run without
+``ALY_POWER_CYCLES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - internal
+     - switching
+     - leakage
+     - macros
+     - total
+     - gate open, window
+     - gate open, whole test
+   * - ``aly_rd``
+     - 2,556.9
+     - 0.5
+     - 10.6
+     - 15,378.0
+     - 17,946.0
+     - 99.6%
+     - 79.6%
+   * - ``aly_cfg``
+     - 1,320.4
+     - 1.0
+     - 2.7
+     - 2,051.1
+     - 3,375.2
+     - 100% (ungated)
+     - 100% (ungated)
+   * - ``aly_pm``
+     - 199.3
+     - 0.2
+     - 0.7
+     - 0.0
+     - 200.2
+     - 100% (ungated)
+     - 100% (ungated)
+   * - ``aly_lin``
+     - 301.7
+     - 21.1
+     - 10.0
+     - 0.0
+     - 332.8
+     - 14.1%
+     - 12.1%
+   * - ``aly_wr``
+     - 217.6
+     - 10.2
+     - 4.3
+     - 4,685.3
+     - 4,917.4
+     - 14.6%
+     - 12.4%
+   * - ``aly_llr``
+     - not measured
+     -
+     -
+     -
+     -
+     - 14.5%
+     - 12.3%
+   * - ``aly_qr``
+     - not covered
+     -
+     -
+     -
+     -
+     -
+     - 12.3%
+   * - ``aly_mmse``
+     - not covered
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``aly_kb_array``
+     - not covered
+     -
+     -
+     -
+     -
+     -
+     -
+
+``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was
+run, and ``aly_kb_array`` is synthesized only after its level chain is
+cut, so these three are not covered and ``make power`` fails. The
+gate-open fractions of ``aly_llr`` come from the splitting step, which
+needs no simulation. The gate-open
+fraction of ``aly_qr`` is its checker's count of open cycles in the RTL
+run (20,525), not a netlist figure.
+
+The macros take most of the power. The platform's macro Liberty files
+charge a fixed energy for every clock edge of a macro, so a macro costs
+power on every cycle in which its unit's gate is open, whether it is read
+or not. ``aly_rd`` keeps its gate open while a paced job waits for credit,
+so its eight ``fakeregfile_128x64`` are clocked on 99.6% of the window.
+The internal power of the flops is mostly clock-pin power and follows the
+gate-open fraction, which is why the ungated ``aly_cfg`` draws more than
+units with more flops. Switching power is small because the netlists carry
+no wire capacitance.

@@ -35,6 +35,9 @@ Targets
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
+   * - power report of the small build (``make power``)
+     - Printed for ``aly_rd``, ``aly_cfg``, ``aly_pm``, ``aly_lin`` and ``aly_wr`` only (``implementation.rst``), so ``make power`` fails. ``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was run, and ``aly_kb_array`` is synthesized only after its level chain is cut. ``aly_llr`` has a netlist, but its simulation (about 30 minutes) could not be repeated in time after the script was changed to give OpenSTA a virtual clock. ``aly_rd`` and ``aly_cfg`` were measured before that change, with the SDC clock, from which OpenSTA takes the clock-pin activity. That is exact for the ungated ``aly_cfg`` and overstates ``aly_rd`` by at most 0.4%. The run replayed the first 24,000 of the 166,775 cycles of ``power_one_third``, because Icarus simulated these netlists at 10 to 100 cycles per second on the shared machine (aly_rd took 28 minutes for the 24,000 cycles). That window holds reset, register setup and data symbols 0 and 1, and it leaves out symbols 2 to 11 and the two symbol periods without data, so it is busier than the slot on average. The figures hold no clock tree, no wire capacitance and no glitches, and the macro figures come from the platform's placeholder Liberty files.
+
 Failing tests
 -------------
 
@@ -74,6 +77,12 @@ Weaknesses
      - The selection state of each K-best level stays in flops (12,110 bits per level in the synthesis census), because the top-two selection reads every parent on every cycle.
    * - FIFOs of aly_mmse
      - The large build's column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows (84 macros). Packing the words by the build's lanes took the small build from 74 macros to 14, but it cannot help the large build, whose words already hold every lane.
+   * - power activity window
+     - The power figures come from the first 24,000 cycles of ``power_one_third`` (``implementation.rst``). ``aly_rd`` holds the paced job until its last symbol, and its gate was open on 99.6% of those cycles, against 79.6% over the whole test. The units fed per symbol were open on 14% to 15% of them, against about 12% over the whole test. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
+   * - aly_rd clocked while waiting for credit
+     - ``aly_rd`` keeps its gate open while it holds a paced job, so its flops and its eight register-file macros are clocked on 79.6% of the cycles of ``power_one_third``, and it draws the most power of the units measured (``implementation.rst``).
+   * - power simulation models
+     - The netlists are simulated with cell models that Yosys builds from the Liberty functions and with a hand-written model of ``ICGx1``, not with the platform's Verilog models, which simulate about four times slower in Icarus. The simulation has no delays, so glitch power is missing.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage

@@ -240,6 +240,13 @@ a result.
        seeds 2 and 3 DFT-spread at 90 PRB; an even seed runs G = 2, an odd
        seed G = 12
      - per counted unit, enable_bits / (FLOP_BITS · cycles), against 40%
+   * - ``power_one_third`` (small build)
+     - one paced CP-OFDM slot at one third of the build's PRB limit (35 PRB
+       in the small build), every layer, 256-QAM, K = 8, 12 data symbols,
+       ENGINE_MODE 0, GATE_EN set, PM_IDLE 16, 10% wait states; an even
+       seed runs G = 2, an odd seed G = 12
+     - the LLRs against the model. It measures no target and gives the
+       activity of ``make power`` (``implementation.rst``)
 
 Air time is 11,893 cycles per NR symbol and 23,786 per LTE-A symbol, with 14
 symbols per slot or subframe. Symbols 2 and 11 (NR) or 3 and 10 (LTE-A) are
