@@ -1106,12 +1106,14 @@ Results
 
 The table gives the power of every unit of the small build that had a
 netlist, in µW. The netlists are those that ``scripts/synth.sh small
-<work>`` produced from commit d30ff0d. ``aly_pm``, ``aly_lin`` and
-``aly_wr`` were measured with the scripts of commit 355ccfb by
+<work>`` produced from commit d30ff0d. ``aly_pm``, ``aly_lin``,
+``aly_wr`` and ``aly_llr`` were measured with the scripts of commit 355ccfb
+by
 
 .. code-block:: sh
 
    ALY_POWER_JOBS=2 ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power aly_lin aly_wr aly_pm
+   ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power aly_llr
 
 and ``aly_rd`` and ``aly_cfg`` with the scripts of commit 0aecdf1 by
 
@@ -1125,8 +1127,7 @@ That is exact for the ungated ``aly_cfg``, and it overstates the clock-pin
 power of ``aly_rd``, whose gate was open on 99.6% of the window, by at most
 0.4%. The same commit ended a simulation at the unit's last input change,
 which for these two units, whose clocks run to the end of the window,
-moved the end by 1.5 ns in 72 µs. ``aly_llr`` has a netlist but was not
-measured with the current scripts for lack of time.
+moved the end by 1.5 ns in 72 µs.
 
 The activity covers the first 24,000 of the 166,775 cycles of
 ``power_one_third`` with seed 0, counted from the first reset. They hold
@@ -1190,11 +1191,11 @@ from the splitting step of the same script run without
      - 14.6%
      - 12.4%
    * - ``aly_llr``
-     - not measured
-     -
-     -
-     -
-     -
+     - 433.7
+     - 90.0
+     - 8.9
+     - 0.0
+     - 532.5
      - 14.5%
      - 12.3%
    * - ``aly_qr``
@@ -1224,9 +1225,7 @@ from the splitting step of the same script run without
 
 ``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was
 run, and ``aly_kb_array`` is synthesized only after its level chain is
-cut, so these three are not covered and ``make power`` fails. The
-gate-open fractions of ``aly_llr`` come from the splitting step, which
-needs no simulation. The gate-open
+cut, so these three are not covered and ``make power`` fails. The gate-open
 fraction of ``aly_qr`` is its checker's count of open cycles in the RTL
 run (20,525), not a netlist figure.
 

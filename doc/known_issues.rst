@@ -36,7 +36,7 @@ Targets
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
    * - power report of the small build (``make power``)
-     - Printed for ``aly_rd``, ``aly_cfg``, ``aly_pm``, ``aly_lin`` and ``aly_wr`` only (``implementation.rst``), so ``make power`` fails. ``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was run, and ``aly_kb_array`` is synthesized only after its level chain is cut. ``aly_llr`` has a netlist, but its simulation (about 30 minutes) could not be repeated in time after the script was changed to give OpenSTA a virtual clock. ``aly_rd`` and ``aly_cfg`` were measured before that change, with the SDC clock, from which OpenSTA takes the clock-pin activity. That is exact for the ungated ``aly_cfg`` and overstates ``aly_rd`` by at most 0.4%. The run replayed the first 24,000 of the 166,775 cycles of ``power_one_third``, because Icarus simulated these netlists at 10 to 100 cycles per second on the shared machine (aly_rd took 28 minutes for the 24,000 cycles). That window holds reset, register setup and data symbols 0 and 1, and it leaves out symbols 2 to 11 and the two symbol periods without data, so it is busier than the slot on average. The figures hold no clock tree, no wire capacitance and no glitches, and the macro figures come from the platform's placeholder Liberty files.
+     - Printed for ``aly_rd``, ``aly_cfg``, ``aly_pm``, ``aly_llr``, ``aly_lin`` and ``aly_wr`` only (``implementation.rst``), so ``make power`` fails. ``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was run, and ``aly_kb_array`` is synthesized only after its level chain is cut. ``aly_rd`` and ``aly_cfg`` were measured before the script gave OpenSTA a virtual clock, with the SDC clock, from which OpenSTA takes the clock-pin activity. That is exact for the ungated ``aly_cfg`` and overstates ``aly_rd`` by at most 0.4%. The run replayed the first 24,000 of the 166,775 cycles of ``power_one_third``, because Icarus simulated these netlists at 10 to 100 cycles per second on the shared machine (aly_rd took 28 minutes for the 24,000 cycles). That window holds reset, register setup and data symbols 0 and 1, and it leaves out symbols 2 to 11 and the two symbol periods without data, so it is busier than the slot on average. The figures hold no clock tree, no wire capacitance and no glitches, and the macro figures come from the platform's placeholder Liberty files.
 
 Failing tests
 -------------
