@@ -31,6 +31,7 @@ def main():
     found = ports(netlist, top)
     inputs = [(w, n) for d, w, n in found if d == "input" and n not in ("clk", "rst_n")]
     controls = [(w, n) for d, w, n in found if d == "output" and CONTROL.search(n)]
+    data = [(w, n) for d, w, n in found if d == "output" and not CONTROL.search(n)]
     if not controls:
         sys.exit(f"make_tb: {top} has no control outputs to check")
 
@@ -53,6 +54,12 @@ def main():
         ]
     lines += ["    end", "  endtask", ""]
 
+    # Data outputs are not judged, but the unknown ones are listed at the end.
+    lines += ["  // list data outputs still unknown", "  task list_data;", "    begin"]
+    for w, n in data:
+        lines += [f'      if (^{n} === 1\'bx) $display("netlist: data output {n} unknown after reset");']
+    lines += ["    end", "  endtask", ""]
+
     # A reset of "none" leaves rst_n high, to show that the check finds X.
     pulse = "rst_n = 1'b0;" if mode == "reset" else "rst_n = 1'b1;"
     lines += [
@@ -66,6 +73,7 @@ def main():
         "      @(posedge clk);",
         "      #1.0 check_controls;",
         "    end",
+        "    list_data;",
         "    if (unknown == 0) $display(\"netlist: PASS, every control output known after reset\");",
         "    else $display(\"netlist: FAIL, %0d unknown control output samples\", unknown);",
         "    $finish;",
