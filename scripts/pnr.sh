@@ -11,9 +11,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 if [ $# -gt 0 ]; then
   tops=("$@")
 elif [ "$build" = large ]; then
-  tops=(aly_pm aly_cfg aly_wr aly_rd aly_llr aly_lin aly_idft aly_white aly_mmse aly_qr aly_kb_array)
+  tops=(aly_pm aly_cfg aly_wr aly_llr aly_rd aly_lin aly_idft aly_white aly_qr aly_mmse aly_kb_array)
 else
-  tops=(aly_pm aly_cfg aly_wr aly_rd aly_llr aly_lin aly_mmse aly_qr aly_kb_array)
+  tops=(aly_pm aly_cfg aly_wr aly_llr aly_lin aly_rd aly_qr aly_mmse aly_kb_array)
 fi
 
 case $build in
@@ -32,20 +32,11 @@ work=$(cd "$work" && pwd)
 summary=$work/summary.txt
 failed=0
 
-# pass or fail one figure, and keep the reason
-check() {
-  local name=$1 value=$2 test=$3
-  if [ -z "$value" ] || ! awk -v v="$value" "BEGIN { exit !($test) }"; then
-    reasons="$reasons $name=${value:-missing}"
-  fi
-}
-
 for top in "${tops[@]}"; do
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD="$build" ALY_TOP="$top")
   results=$work/results/asap7/${build}_$top/base
   reports=$work/reports/asap7/${build}_$top/base
   figures=$reports/pnr_figures.txt
-  start=$(date +%s)
   sed -i "/^$build $top /d" "$summary" 2>/dev/null || true
 
   # run the stock flow through detailed route
@@ -83,43 +74,17 @@ for top in "${tops[@]}"; do
     continue
   fi
 
-  # router violations from the last detailed-route report
-  violations=$(grep -c "violation type" "$reports/5_route_drc.rpt" 2>/dev/null)
-  echo "drc_violations ${violations:-0}" >>"$figures"
-  minutes=$((($(date +%s) - start) / 60))
-  elapsed=$(cd "$work" && "${flow[@]}" elapsed 2>/dev/null | awk '/^Total/ {print $2}')
-  echo "flow_seconds ${elapsed:-unknown}" >>"$figures"
-
-  # judge the unit
-  figure() { awk -v name="$1" '$1 == name {print $2}' "$figures"; }
-  reasons=""
-  check unrouted_nets "$(figure unrouted_nets)" "v == 0"
-  [ "$netlist" = PASS ] || reasons="$reasons netlist_reset=FAIL"
-  check drc_violations "$(figure drc_violations)" "v == 0"
-  for corner in WC BC; do
-    for kind in setup hold; do
-      check ${corner}_${kind}_wns_ps "$(figure ${corner}_${kind}_wns_ps)" "v >= 0"
-    done
-  done
-  verdict=PASS
-  if [ -n "$reasons" ]; then
-    verdict=FAIL
+  # judge the unit from the flow's reports, and add its table row
+  if ! python3 "$root/scripts/pnr_table.py" "$root" "$work" "$build" "$top" >>"$summary"; then
     failed=$((failed + 1))
   fi
-
-  # one summary line per unit
-  line="$build $top $verdict"
-  for name in cells macros area_um2 utilization_pct routed_nets unrouted_nets drc_violations \
-    WC_setup_wns_ps WC_setup_tns_ps WC_hold_wns_ps WC_hold_tns_ps \
-    BC_setup_wns_ps BC_setup_tns_ps BC_hold_wns_ps BC_hold_tns_ps flow_seconds; do
-    line="$line $name $(figure $name)"
-  done
-  echo "$line netlist_reset $netlist minutes $minutes${reasons:+ failing$reasons}" >>"$summary"
   tail -n 1 "$summary"
   echo "pnr: paths in $reports/pnr_timing.txt"
 done
 
-echo "pnr: summary in $summary"
+# collect the table rows of every unit judged so far
+cat "$work"/reports/asap7/*/base/pnr_row.rst >"$work/table.rst" 2>/dev/null
+echo "pnr: summary in $summary, table rows in $work/table.rst"
 cat "$summary" 2>/dev/null
 if [ "$failed" -ne 0 ]; then
   echo "pnr: $failed units FAILED"
