@@ -753,9 +753,13 @@ each unit it runs the flow's ``route`` target (synthesis, floorplan,
 placement, CTS, global and detailed route) under a virtual memory limit of
 ``ALY_PNR_MEMORY_KB`` (6,000,000 unless set). It then extracts the routed
 wires with OpenRCX and the platform's rules, times the unit at both
-corners with propagated clocks, and runs the reset check of the unit's
-synthesized netlist (see Netlist reset check). A unit passes when all of
-the following hold:
+corners with propagated clocks (``scripts/pnr_report.tcl``), and runs the
+reset check of the unit's synthesized netlist (see Netlist reset check).
+``scripts/pnr_table.py`` then reads the unit's reports and judges it. It
+fails the unit if a report is missing or a line of the figures file does
+not parse, and it checks the router's final violation count in
+``5_2_route.log`` against the entries of ``5_route_drc.rpt``. A unit
+passes when all of the following hold:
 
 * every signal net with two or more pins is routed,
 * the detailed router reports no DRC violation,
@@ -859,11 +863,15 @@ Each unit leaves these files in the work folder:
      - router DRC violations
    * - ``netlist_<top>.log``
      - reset check of the synthesized netlist
+   * - ``reports/asap7/<build>_<top>/base/pnr_row.rst``
+     - the unit's row of the results table below
    * - ``summary.txt``
      - one line per unit: verdict, cells, macros, area, utilization,
        routed and unrouted nets, DRC violations, worst slack and TNS of
-       setup and hold at each corner, flow time, netlist check and the
-       failing criteria
+       setup and hold at each corner, peak memory of detailed route, flow
+       time, netlist check, commit and the failing criteria
+   * - ``table.rst``
+     - the rows of every unit judged so far
 
 Netlist reset check
 ~~~~~~~~~~~~~~~~~~~
@@ -885,7 +893,9 @@ unit whose synthesis finished, and you can run it on its own:
    dv/netlist/run.sh <work>/results/asap7/large_aly_cfg/base/1_2_yosys.v aly_cfg build/netlist/aly_cfg
 
 A fourth argument of ``none`` leaves ``rst_n`` high, so you can see the
-check fail on the X state.
+check fail on the X state. Data outputs are not judged, but the check
+lists those still unknown after reset, so that you can see that each is a
+payload qualified by a control output.
 
 The register-file and SRAM macros are simulated with the behavioural
 models in ``dv/netlist/aly_macro_models.v``, written for this check. The
@@ -898,6 +908,109 @@ The netlist of ``aly_top`` is not simulated, because whole-design synthesis
 does not finish on this machine. The top-level test on the netlist that the
 release criteria ask for has therefore not been run.
 
+Every unit netlist of commit ``d30ff0d`` that finished synthesis has been
+checked (``dv/netlist/run.sh <netlist> <unit> <work>``, on the
+``1_2_yosys.v`` of ``scripts/synth.sh``). Memory is the peak resident
+memory of the check, which grows by about 10 kB per cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - control outputs
+     - data outputs unknown after reset
+     - result
+     - memory (GB)
+   * - ``aly_pm``
+     - large
+     - 8
+     - none
+     - pass
+     - 0.09
+   * - ``aly_cfg``
+     - large
+     - 11
+     - ``s_axil_rdata``, ``cfg_all_job``, ``cfg_rd_start_ctx``
+     - pass
+     - 0.15
+   * - ``aly_wr``
+     - large
+     - 6
+     - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``wr_cfg_done``
+     - pass
+     - 0.29
+   * - ``aly_llr``
+     - large
+     - 3
+     - ``llr_wr_item``
+     - pass
+     - 1.04
+   * - ``aly_rd``
+     - large
+     - 8
+     - ``rd_cfg_credit_take_count``, ``m_axi_araddr``, ``m_axi_arlen``, ``rd_chan_item``, ``rd_re_item``
+     - pass
+     - 1.32
+   * - ``aly_lin``
+     - large
+     - 3
+     - ``lin_disp_item``
+     - pass
+     - 1.51
+   * - ``aly_pm``
+     - small
+     - 8
+     - none
+     - pass
+     - 0.08
+   * - ``aly_cfg``
+     - small
+     - 11
+     - ``s_axil_rdata``, ``cfg_all_job``, ``cfg_rd_start_ctx``
+     - pass
+     - 0.15
+   * - ``aly_wr``
+     - small
+     - 6
+     - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``wr_cfg_done``
+     - pass
+     - 0.27
+   * - ``aly_llr``
+     - small
+     - 3
+     - ``llr_wr_item``
+     - pass
+     - 0.61
+   * - ``aly_rd``
+     - small
+     - 8
+     - ``rd_cfg_credit_take_count``, ``m_axi_araddr``, ``m_axi_arlen``, ``rd_chan_item``, ``rd_re_item``
+     - pass
+     - 0.85
+   * - ``aly_lin``
+     - small
+     - 3
+     - ``lin_disp_item``
+     - pass
+     - 0.86
+   * - ``aly_qr``, ``aly_mmse``, ``aly_kb``
+     - large
+     - not run
+     -
+     - not reached
+     - about 11 to 14 (estimate)
+
+The large build's ``aly_qr``, ``aly_mmse`` and K-best engine (``aly_kb``)
+were not checked. Their synthesis had not finished, and at about 10 kB per
+cell the check of 1.1 to 1.4 million cells would need 11 to 14 GB, more
+than the 8 GB a run may take on the shared machine. The large build's ``aly_idft`` and ``aly_white`` and the small build's
+``aly_qr`` and ``aly_mmse`` had not been checked when these results were
+taken.
+
+With ``rst_n`` held high the check failed on ``aly_pm``, ``aly_cfg`` and
+``aly_wr`` of the large build, as it should.
+
 Results
 ~~~~~~~
 
@@ -905,7 +1018,10 @@ The table gives every unit run so far. Cells and area count standard cells
 (with buffers, hold cells and tie cells, without fillers and tap cells) and
 macros of the routed unit, and utilization is that area over the core
 area. Slack is the worst after detailed route, on extracted wires, and TNS
-was 0 wherever the slack is positive.
+was 0 wherever the slack is positive. Route memory is the peak resident
+memory of the detailed-route step. Every run used ``syn/config.mk`` and
+``syn/constraint.sdc`` of the commit in its row, with 600 ps of maximum
+input and output delay.
 
 .. list-table::
    :header-rows: 1
@@ -923,7 +1039,9 @@ was 0 wherever the slack is positive.
      - BC setup (ps)
      - BC hold (ps)
      - flow time (min)
+     - route memory (GB)
      - netlist reset
+     - commit
      - command
    * - ``aly_pm``
      - large
@@ -938,7 +1056,9 @@ was 0 wherever the slack is positive.
      - +1,985
      - +11.0
      - 20
+     - not recorded
      - pass
+     - not recorded, figures committed in ``fbdee06``
      - ``scripts/pnr.sh large build/pnr/large aly_pm``
    * - ``aly_cfg``
      - large
@@ -952,60 +1072,195 @@ was 0 wherever the slack is positive.
      -
      -
      -
-     -
+     - stopped
+     - 3.4 at the stop
      - pass
-     - ``scripts/pnr.sh large build/pnr/large aly_cfg``, stopped in
-       detailed route
+     - ``d30ff0d``
+     - ``scripts/pnr.sh large <work> aly_cfg``, stopped in detailed route
 
 The flow time is the sum of the flow's steps from synthesis to detailed
-route, on two cores of a shared machine. Detailed route took most of it.
+route, on two cores of a shared machine.
 
-An earlier run of ``aly_pm`` still timed the gated clock outputs
-(``unit_clk``) as data and failed hold at the fast corner on them by
-14.8 ps. With the current SDC, which leaves them out of the output delays,
-the unit passes every criterion.
-
-``aly_cfg`` of the large build did not finish
-(``scripts/pnr.sh large build/pnr/large aly_cfg``). Up to global route it
-was clean: 15,922 cells with its two ``fakeram7_256x32`` macros, 3,069 µm²
-at 45% utilization, no global-route overflow, and no setup or hold
-violation on the estimated wires after the repair of 919 hold buffers. The
-detailed router left 3,261 violations after its first iteration, most of
-them end-of-line keep-out and spacing on M2, and then stopped at the
-6,000,000 kB memory limit (5.75 GB peak) in its second iteration, after 40
-minutes. The unit therefore fails. You can run it again with a higher
-``ALY_PNR_MEMORY_KB`` on a machine with memory to spare.
-
-The netlist reset check passed for ``aly_pm``, ``aly_cfg`` and ``aly_wr``
-of the large build (``dv/netlist/run.sh``), and failed for all three with
-``rst_n`` held high, as it should. ``aly_wr`` was synthesized by the flow's
-``synth`` target for this check only (26,633 cells, 4,431 µm², 12
-``fakeregfile_32x46`` macros) and has not been placed.
-
-Not run
-~~~~~~~
-
-The following have not been run:
+``aly_cfg`` of the large build has not been routed in two attempts. The
+first, on an earlier commit, stopped at the 6,000,000 kB limit in the
+second iteration of detailed route, after 3,261 violations in the first
+(mostly end-of-line and spacing on M2). The second, on ``d30ff0d`` with an
+8,000,000 kB limit, was stopped in the first iteration of detailed route
+after 81 minutes, because the free memory of the shared machine fell under
+4 GB. The figures of the second attempt are:
 
 .. list-table::
    :header-rows: 1
 
-   * - item
-     - state
-   * - ``aly_cfg``, large build
-     - stopped in detailed route at the memory limit (see Results)
-   * - ``aly_wr``, ``aly_rd``, ``aly_llr``, ``aly_lin``, ``aly_idft``,
-       ``aly_white``, large build
-     - not run for lack of time. ``aly_rd``, ``aly_llr`` and ``aly_lin``
-       are past 100,000 cells and will need more than 6 GB.
-   * - ``aly_mmse``, ``aly_qr``, ``aly_kb_array``, both builds
-     - not run. Each is several hundred thousand cells, far beyond the
-       memory of one flow run here, and must be split into its submodules
-       (steps, engines) or run on a larger machine.
-   * - small build
-     - not run
-   * - ``aly_top`` glue
-     - the reset synchronizer, stream forks and clock gates between units
-       are not placed, and no path between units is timed end to end
-   * - top-level test on the netlist
-     - not run, because ``aly_top`` is not synthesized as one netlist
+   * - figure
+     - value
+   * - die
+     - 84.4 × 84.4 µm, from 40% utilization
+   * - pins
+     - 2,638 on M4 and M5, in 6,908 slots one track apart (526 left,
+       779 right, 381 bottom, 952 top)
+   * - macros
+     - two ``fakeram7_256x32`` (8.4 × 42 µm) side by side in the lower left
+       corner, 3 µm from the left edge
+   * - cells after CTS
+     - 16,907 with taps, 919 of them hold buffers, 45.4% utilization
+       (39.1% standard cells)
+   * - placement density
+     - 0.55 target, 50 to 60% in most 6 µm bins, 64 to 77% beside the
+       macros, empty corners at the lower and upper right
+   * - global route
+     - 15.8% of the resources used, no overflow on any layer, 113,526 µm
+       of wire
+   * - pin access
+     - 27 minutes in global route and again 27 minutes in detailed route
+   * - detailed route, first iteration
+     - no violations at 10% and 20% of the iteration, with the router at
+       1.78 GB and 3.36 GB
+
+The cause of the memory growth has not been found. Global route shows no
+congestion, and the router grows by about 0.16 GB per percent of its first
+iteration while it reports no violation, so the growth does not come from
+the violation list. Nor are the cells crowded at the edges: of the 2,532
+cells that launch an output, 743 lie within 6 µm of an edge, about the
+share of all cells there. What stands out is the pin count for the die
+size. At 40% utilization the die edge carries a pin every 128 nm on
+average, at one track apart where ``aly_pm`` needs it. A larger die or a
+wider pin spacing has not been tried. At the measured rate the first
+iteration alone would not fit in 8 GB.
+
+Not run
+~~~~~~~
+
+The units below have not been placed and routed. About 60,000 cells take
+18 GB in the router on ASAP7, and ``aly_cfg`` already took 3.4 GB at a
+fifth of its first iteration, so every unit past ``aly_cfg`` in size is
+expected to pass the 8 GB that one flow run may take here. Their best
+figure is the worst setup slack of synthesis at the slow corner. The
+cells and slack of commit ``d30ff0d`` come from
+``scripts/synth.sh <build> <work> <unit>``, and the others from the
+synthesis results table above, on the commits stated there. No
+placement-stage timing was run for any of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - synthesis slack (ps)
+     - commit
+     - reason
+   * - ``aly_pm``
+     - small
+     - 5,010
+     - +1,667
+     - ``d30ff0d``
+     - two attempts stopped in placement and in CTS, because the free
+       memory of the shared machine fell under 4 GB
+   * - ``aly_wr``
+     - large
+     - 26,633
+     - +1,504
+     - ``d30ff0d``
+     - not run for lack of time, behind ``aly_cfg``
+   * - ``aly_wr``
+     - small
+     - 25,570
+     - +1,508
+     - ``d30ff0d``
+     - not run for lack of time
+   * - ``aly_cfg``
+     - small
+     - 12,479
+     - +1,283
+     - ``d30ff0d``
+     - not run for lack of time, and expected to stop like the large one
+   * - ``aly_llr``
+     - large
+     - 105,547
+     - +1,238
+     - ``d30ff0d``
+     - past the router memory of this machine
+   * - ``aly_rd``
+     - large
+     - 135,134
+     - +1,285
+     - ``d30ff0d``
+     - past the router memory of this machine
+   * - ``aly_lin``
+     - large
+     - 152,167
+     - +675
+     - ``d30ff0d``
+     - past the router memory of this machine
+   * - ``aly_idft``
+     - large
+     - 163,493
+     - +947
+     - earlier, see the synthesis table
+     - past the router memory of this machine
+   * - ``aly_white``
+     - large
+     - 191,015
+     - +858
+     - earlier, see the synthesis table
+     - past the router memory of this machine
+   * - ``aly_qr``
+     - large
+     - 1,097,575
+     - +313
+     - earlier, see the synthesis table
+     - past the router memory of this machine, to be split into its steps
+   * - ``aly_mmse``
+     - large
+     - 1,317,896
+     - +240
+     - earlier, see the synthesis table
+     - past the router memory of this machine, to be split into its steps
+   * - ``aly_kb_array``
+     - large
+     - not synthesized (one ``aly_kb`` engine 1,352,451)
+     - −1,639 (one engine)
+     - earlier, see the synthesis table
+     - past the router memory of this machine, and misses the clock
+   * - ``aly_llr``
+     - small
+     - 60,669
+     - +1,297
+     - ``d30ff0d``
+     - past the router memory of this machine
+   * - ``aly_lin``
+     - small
+     - 85,337
+     - +899
+     - ``d30ff0d``
+     - past the router memory of this machine
+   * - ``aly_rd``
+     - small
+     - 86,395
+     - +1,167
+     - ``d30ff0d``
+     - past the router memory of this machine
+   * - ``aly_qr``
+     - small
+     - 273,131
+     - +618
+     - earlier, see the synthesis table
+     - past the router memory of this machine
+   * - ``aly_mmse``
+     - small
+     - 387,917
+     - +405
+     - earlier, see the synthesis table
+     - past the router memory of this machine
+   * - ``aly_kb_array``
+     - small
+     - 464,294
+     - +1,249
+     - earlier, see the synthesis table
+     - past the router memory of this machine
+
+The glue of ``aly_top`` (reset synchronizer, stream forks and clock gates)
+is not placed, and no path between units is timed end to end. The
+top-level test on the netlist has not been run, because ``aly_top`` is not
+synthesized as one netlist.

@@ -16,9 +16,9 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` (``scripts/pnr.sh``) places and routes each unit on its own, because both builds are far past 40,000 cells. Only ``aly_pm`` of the large build has been run to the end, and it passes (every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners). ``aly_cfg`` ran out of memory in detailed route at the 6 GB limit. The other units and the small build have not been run, and ``aly_mmse``, ``aly_qr`` and ``aly_kb_array`` will need splitting or a larger machine. The glue of ``aly_top`` is not routed. ``make pnr`` therefore fails.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. Only ``aly_pm`` of the large build passes, on a commit that was not recorded. Two attempts at the small build's ``aly_pm`` were stopped in placement and CTS, because the free memory of the shared machine fell under 4 GB. ``aly_cfg`` of the large build has not been routed in two attempts. The first stopped at the 6 GB limit in detailed route, and the second was stopped after 81 minutes, in the first iteration of detailed route, when the shared machine's free memory fell under 4 GB. The router had reached 3.4 GB at a fifth of that iteration with no violation and no global-route congestion, and the cause of that growth has not been found (``implementation.rst``). ``aly_wr`` of both builds and ``aly_cfg`` of the small build were not run for lack of time. Placement-stage timing was not run for any unit that was not routed. Every larger unit, from ``aly_llr`` up, is expected to need more router memory than the 8 GB one flow run may take here (about 60,000 cells take 18 GB), so it was not run and only its synthesis slack is known. The glue of ``aly_top`` is not routed.
    * - netlist checks
-     - The synthesized netlists of ``aly_pm``, ``aly_cfg`` and ``aly_wr`` leave reset from X in Icarus with every control output known (``dv/netlist/run.sh``). The other units' netlists have not been checked, and no top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
+     - The synthesized netlists of every unit of commit ``d30ff0d`` that finished synthesis leave reset from X in Icarus with every control output known (``dv/netlist/run.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis had not finished and the check would need an estimated 11 to 14 GB, more than one run may take here. The large build's ``aly_idft`` and ``aly_white`` and the small build's ``aly_qr`` and ``aly_mmse`` had not been checked when the results were taken. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
 Targets
 -------
@@ -90,5 +90,9 @@ Weaknesses
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - CI time on 2 cores
      - ``.ci/run`` took 22 minutes 27 seconds on 8 cores with coverage and formal (``verification.rst``). On 2 cores it was last measured before they were added (51 minutes 56 seconds), so the 2-core margin under 120 minutes is not measured.
+   * - control outputs of the netlist check
+     - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
+   * - place-and-route figures of aly_pm, large build
+     - The large build's ``aly_pm`` row was measured on a commit that was not recorded, before ``fbdee06``, and its route memory was not kept.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
