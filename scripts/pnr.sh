@@ -38,6 +38,7 @@ for top in "${tops[@]}"; do
   reports=$work/reports/asap7/${build}_$top/base
   figures=$reports/pnr_figures.txt
   sed -i "/^$build $top /d" "$summary" 2>/dev/null || true
+  rm -f "$figures" "$reports/pnr_row.rst"
 
   # run the stock flow through detailed route
   echo "pnr: $build build, unit $top, log in $work/pnr_$top.log"
