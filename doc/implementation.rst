@@ -1112,7 +1112,8 @@ after 81 minutes, because the free memory of the shared machine fell under
      - 15.8% of the resources used, no overflow on any layer, 113,526 µm
        of wire
    * - pin access
-     - 27 minutes in global route and again 27 minutes in detailed route
+     - most of the 27 minutes of global route, and 28 minutes again in
+       detailed route
    * - detailed route, first iteration
      - no violations at 10% and 20% of the iteration, with the router at
        1.78 GB and 3.36 GB
@@ -1120,11 +1121,11 @@ after 81 minutes, because the free memory of the shared machine fell under
 The cause of the memory growth has not been found. Global route shows no
 congestion, and the router grows by about 0.16 GB per percent of its first
 iteration while it reports no violation, so the growth does not come from
-the violation list. Nor are the cells crowded at the edges: of the 2,532
-cells that launch an output, 743 lie within 6 µm of an edge, about the
-share of all cells there. What stands out is the pin count for the die
-size. At 40% utilization the die edge carries a pin every 128 nm on
-average, at one track apart where ``aly_pm`` needs it. A larger die or a
+the violation list. Nor are the cells crowded at the edges. Of the 2,532
+cells that launch an output, 29% lie within 6 µm of an edge, against 24%
+of all cells. What stands out is the pin count for the die size. At 40%
+utilization the die edge carries a pin every 128 nm on average, and the
+pins are one track apart, the spacing that ``aly_pm`` needs. A larger die or a
 wider pin spacing has not been tried. At the measured rate the first
 iteration alone would not fit in 8 GB.
 
