@@ -1086,6 +1086,12 @@ input and output delay.
 The flow time is the sum of the flow's steps from synthesis to detailed
 route, on two cores of a shared machine.
 
+The large build's ``aly_pm`` was not repeated on ``d30ff0d``. The first
+attempt was stopped in placement when the free memory of the shared
+machine fell under 4 GB, and the second, which went on from the finished
+placement steps, was still in the first iteration of detailed route when
+these results were taken.
+
 ``aly_cfg`` of the large build has not been routed in two attempts. The
 first, on an earlier commit, stopped at the 6,000,000 kB limit in the
 second iteration of detailed route, after 3,261 violations in the first
@@ -1131,8 +1137,10 @@ cells that launch an output, 29% lie within 6 µm of an edge, against 24%
 of all cells. What stands out is the pin count for the die size. At 40%
 utilization the die edge carries a pin every 128 nm on average, and the
 pins are one track apart, the spacing that ``aly_pm`` needs. A larger die or a
-wider pin spacing has not been tried. At the measured rate the first
-iteration alone would not fit in 8 GB.
+wider pin spacing has not been tried. The router of ``aly_pm`` grows
+early in its first iteration and then levels off (1.17, 1.64 and 1.76 GB
+at 10, 20 and 30%), and whether that of ``aly_cfg`` would have levelled
+off under 8 GB is not known.
 
 Not run
 ~~~~~~~

@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. Only ``aly_pm`` of the large build passes, on a commit that was not recorded. Two attempts at the small build's ``aly_pm`` were stopped in placement and CTS, because the free memory of the shared machine fell under 4 GB. ``aly_cfg`` of the large build has not been routed in two attempts. The first stopped at the 6 GB limit in detailed route, and the second was stopped after 81 minutes, in the first iteration of detailed route, when the shared machine's free memory fell under 4 GB. The router had reached 3.4 GB at a fifth of that iteration with no violation and no global-route congestion, and the cause of that growth has not been found (``implementation.rst``). ``aly_wr`` of both builds and ``aly_cfg`` of the small build were not run for lack of time. Placement-stage timing was not run for any unit that was not routed. Every larger unit, from ``aly_llr`` up, is expected to need more router memory than the 8 GB one flow run may take here (about 60,000 cells take 18 GB), so it was not run and only its synthesis slack is known. The glue of ``aly_top`` is not routed.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. Only ``aly_pm`` of the large build passes, on a commit that was not recorded, and two attempts to repeat it on ``d30ff0d`` did not finish. Two attempts at the small build's ``aly_pm`` were stopped in placement and CTS, because the free memory of the shared machine fell under 4 GB. ``aly_cfg`` of the large build has not been routed in two attempts. The first stopped at the 6 GB limit in detailed route, and the second was stopped after 81 minutes, in the first iteration of detailed route, when the shared machine's free memory fell under 4 GB. The router had reached 3.4 GB at a fifth of that iteration with no violation and no global-route congestion, and the cause of that growth has not been found (``implementation.rst``). ``aly_wr`` of both builds and ``aly_cfg`` of the small build were not run for lack of time. Placement-stage timing was not run for any unit that was not routed. Every larger unit, from ``aly_llr`` up, is expected to need more router memory than the 8 GB one flow run may take here (about 60,000 cells take 18 GB), so it was not run and only its synthesis slack is known. The glue of ``aly_top`` is not routed.
    * - netlist checks
      - The synthesized netlists of every unit of commit ``d30ff0d`` that finished synthesis leave reset from X in Icarus with every control output known (``dv/netlist/run.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis had not finished and the check would need an estimated 11 to 14 GB, more than one run may take here. The large build's ``aly_white`` and the small build's ``aly_mmse`` had not finished synthesis when the results were taken. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
