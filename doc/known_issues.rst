@@ -92,6 +92,10 @@ Weaknesses
      - ``.ci/run`` took 22 minutes 27 seconds on 8 cores with coverage and formal (``verification.rst``). On 2 cores it was last measured before they were added (51 minutes 56 seconds), so the 2-core margin under 120 minutes is not measured.
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
+   * - place-and-route verdict script
+     - ``scripts/pnr_table.py`` has been run only on missing and malformed reports, because no unit finished detailed route after it was added. Its reading of a routed unit's reports has not been seen.
+   * - port delays of the place-and-route runs
+     - Every run used ``syn/constraint.sdc`` with 600 ps of maximum output delay. A boundary budget of the clock period less 600 ps on outputs, for registered outputs, is being prepared, and the runs must be repeated with it.
    * - place-and-route figures of aly_pm, large build
      - The large build's ``aly_pm`` row was measured on a commit that was not recorded, before ``fbdee06``, and its route memory was not kept.
    * - aly_qr pass-through of jobs without QR
