@@ -1089,8 +1089,9 @@ route, on two cores of a shared machine.
 The large build's ``aly_pm`` was not repeated on ``d30ff0d``. The first
 attempt was stopped in placement when the free memory of the shared
 machine fell under 4 GB, and the second, which went on from the finished
-placement steps, was still in the first iteration of detailed route when
-these results were taken.
+placement steps, was stopped for lack of time at 80% of the first
+iteration of detailed route, with 717 violations open and the router at
+2.07 GB.
 
 ``aly_cfg`` of the large build has not been routed in two attempts. The
 first, on an earlier commit, stopped at the 6,000,000 kB limit in the
@@ -1138,8 +1139,8 @@ of all cells. What stands out is the pin count for the die size. At 40%
 utilization the die edge carries a pin every 128 nm on average, and the
 pins are one track apart, the spacing that ``aly_pm`` needs. A larger die or a
 wider pin spacing has not been tried. The router of ``aly_pm`` grows
-early in its first iteration and then levels off (1.17, 1.64 and 1.76 GB
-at 10, 20 and 30%), and whether that of ``aly_cfg`` would have levelled
+early in its first iteration and then levels off (1.17, 1.64, 1.76 and
+2.07 GB at 10, 20, 30 and 80%), and whether that of ``aly_cfg`` would have levelled
 off under 8 GB is not known.
 
 Not run
