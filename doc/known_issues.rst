@@ -110,7 +110,7 @@ Weaknesses
    * - place-and-route verdict script
      - ``scripts/pnr_table.py`` has been run only on missing and malformed reports, because no unit finished detailed route after it was added. Its reading of a routed unit's reports has not been seen.
    * - port delays of the place-and-route runs
-     - Every run used ``syn/constraint.sdc`` with 600 ps of maximum output delay. A boundary budget of the clock period less 600 ps on outputs, for registered outputs, is being prepared, and the runs must be repeated with it.
+     - Every run used ``syn/constraint.sdc`` with 600 ps of maximum output delay. The SDC now gives outputs 2,400 ps of maximum delay, for registered outputs, and the runs must be repeated with it.
    * - place-and-route figures of aly_pm, large build
      - The large build's ``aly_pm`` row was measured on a commit that was not recorded, before ``fbdee06``, and its route memory was not kept.
    * - aly_qr pass-through of jobs without QR
