@@ -487,7 +487,8 @@ Every LLR byte is written exactly once, in stream order, by strobed bursts.
 The block writes the bytes it holds at the end of every symbol, so a beat
 that a symbol ends in part-way is written twice: first with the strobes of
 the bytes of that symbol, later with the strobes of the bytes that follow.
-Bytes outside the stream are never strobed.
+Bytes outside the stream are never strobed. Writes of other jobs can come
+between the two, as described under Jobs in flight together.
 
 Completion records
 ~~~~~~~~~~~~~~~~~~
@@ -629,6 +630,51 @@ Descriptors written and RING_TAIL advanced while the abort is in progress
 are kept, and their jobs start once ABORTING has cleared, provided ENABLE is
 set. An ABORT write during an abort is ignored.
 
+Jobs in flight together
+-----------------------
+
+The block reads jobs in job order, but it detects CP-OFDM and DFT-spread
+jobs side by side. A DFT-spread symbol is transformed and whitened for
+several thousand cycles after its last RE arrives, and CP-OFDM symbols that
+arrive meanwhile are detected and written first. The symbols of one job are
+still detected and written in order, and the block moves from one job to
+another only at the end of a symbol or of a job. Only jobs of different
+modes interleave. CP-OFDM jobs keep job order among themselves, and so do
+DFT-spread jobs. The table gives what you see when jobs overlap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - order
+   * - RE, header and channel reads, input credit
+     - job order, as for jobs one after another; credit is taken when a record is requested, whatever the detection order
+   * - JOB_SEQ and the sequence number of a job
+     - given when the job starts, in ring order
+   * - LLR writes of one codeword stream
+     - stream order
+   * - LLR writes of different jobs
+     - can interleave; taking only the codeword 0 writes of all jobs, or only the codeword 1 writes, the writes that carry one symbol of one job are contiguous
+   * - completion records, COMP_WR, DONE, ERROR and ERROR_INFO
+     - job order
+
+A job whose last LLR write is acknowledged before an older job's record has
+been issued holds its own record until that record is issued, so records
+never leave job order. The records, COMP_WR, the slot reservation by
+(JOB_SEQ − COMP_RD) and the interrupts therefore behave exactly as with
+jobs that run one after another, and software written for that case needs
+no change. Only the time between a job's last LLR write and its record can
+grow, by as much as the older jobs still need. No target bounds that time,
+because target 2 is measured on the LLR writes. If you need a symbol's LLRs
+before its job's record, poll the LLR buffer or use one job per symbol.
+
+An abort with two jobs interleaved acts on each of them as described under
+Abort. Each job completes ABORTED, or normally if all of its input had been
+passed on when the abort was taken, its LLR streams hold a prefix of a
+normal run, and the records come in job order. The block does not move to
+the other job inside a cut symbol, so the writes of each job are split
+between jobs only at symbol ends, as in a run without abort.
+
 Requests that meet
 ------------------
 
@@ -649,6 +695,10 @@ Requests that meet
      - both take effect
    * - COMP_RD write in the cycle a job start is checked
      - the start check uses the value before the write
+   * - LLR writes of a CP-OFDM job and a DFT-spread job in flight together
+     - they interleave at symbol ends (see Jobs in flight together)
+   * - last LLR write response of a job before the record of an older job
+     - the job's record is issued after the older job's record
    * - completion of the last in-flight job in the cycle ABORT is written
      - the abort is taken and completes with no ABORTED record
 
@@ -673,10 +723,12 @@ other, so the next symbol's header and channel block can be read before the
 current symbol's RE records, and RE records may be read before their
 symbol's header. Channel reads take priority over RE reads when both have
 staging space. Reads of the next job can start while earlier jobs are
-still being detected. LLR writes are issued in job order and completion
-records are issued in job order, all on the one write ID, so they complete
-in the order issued. A record is issued after the B responses of its job's
-LLR writes, so LLR writes of later jobs can be issued before it.
+still being detected. The LLR writes of each codeword stream are issued in
+stream order, and the writes of different jobs can interleave at symbol
+ends (see Jobs in flight together). Completion records are issued in job
+order. All writes use the one write ID, so they complete in the order
+issued. A record is issued after the B responses of its job's LLR writes,
+so LLR writes of other jobs can be issued before it.
 
 Power management
 ----------------

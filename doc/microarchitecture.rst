@@ -1,9 +1,12 @@
 Microarchitecture
 =================
 
-The block is a chain of units joined by valid/ready streams. Every stream
-is in order (job, then symbol, then channel group, then RE), and every item
-carries the 3-bit context tag of its job. Units look up a job's parameters
+The block is a chain of units joined by valid/ready streams. Every item
+carries the 3-bit context tag of its job. Up to the merges in front of
+``aly_qr`` and ``aly_lin`` every stream is in job order (job, then symbol,
+then channel group, then RE). From the merges on, the symbols of different
+jobs can interleave, but the items of one job stay in order (see Mixed
+traffic). Units look up a job's parameters
 by tag in the context table of ``aly_cfg``, which holds a context unchanged
 from job start until the job's completion record is acknowledged.
 
@@ -155,15 +158,11 @@ there the job takes its own path, given in ``numerics.rst`` under
    rot and lin streams carry one item per time sample.
 
 The chan and re inputs of ``aly_qr`` and the input of ``aly_lin`` each
-have a merge (``aly_stream_merge``) that takes whole jobs, in job order, from
-one of its two sources. Each merge keeps its own queue of job modes, one bit
-per job in flight (depth ``NUM_CTX``), written when ``aly_rd`` takes a job
-start and read when the merge passes the job's marker. A merge never takes
-an item of a later job from one source while an earlier job is still due
-from the other. Because a context is freed only after its marker has passed
-every merge, the queue cannot overflow, and the merge's checker asserts
-this. The forks and merges run on the ungated clock. They hold only their
-branch flags and mode queues, which load on a handshake or a job start.
+have a merge that chooses between the CP-OFDM source and the DFT-spread
+source one segment at a time (Mixed traffic below). The forks and merges
+run on the ungated clock. They hold only branch flags, segment registers,
+entry FIFOs and per-context flags, which load on a handshake, a decision or
+a job start.
 
 A job counts as DFT-spread for the forks and merges when its context has
 MODE set and is valid. An INVALID job carries no data, so its markers take
@@ -186,45 +185,160 @@ stream short leaves the symbol incomplete in ``aly_idft`` as well.
 Mixed traffic
 ~~~~~~~~~~~~~
 
-A CP-OFDM job that follows a DFT-spread job waits at the merges until the
-DFT-spread job's last symbol has left ``aly_white``. At air rate that
-symbol's transform and drain start once its last RE is equalized, so the
-first CP-OFDM symbol waits for at most one DFT-spread symbol's transform and
-drain. The test ``dfts_mixed_traffic`` measures this wait for an NR
-CP-OFDM symbol (4 layers, 273 PRBs, 256-QAM, K = 8, both engines) that
-arrives at air rate right after an LTE-A DFT-spread symbol (4 layers × 1,200
-subcarriers, 64-QAM), and compares it with the same CP-OFDM symbol alone.
-Latency is counted from the symbol's last input to the write response of its
-last LLR, with 10 % memory wait states.
+LTE-A uplink data is always DFT-spread, so CP-OFDM and DFT-spread jobs in
+flight together is the normal case when one block serves NR and LTE-A
+carriers. A DFT-spread symbol cannot leave ``aly_idft`` before it is whole,
+and it then spends several thousand cycles in ``aly_idft`` and
+``aly_white``. The merges in front of ``aly_qr`` and ``aly_lin`` therefore
+choose by readiness, not by job order, and a CP-OFDM symbol never waits for
+a DFT-spread symbol that is still being transformed or whitened.
+
+A merge switches sources only between segments. A segment is either the
+data items of one symbol of one job (a symbol segment, which ends with the
+item that has ``symbol_last``) or the marker of one job (a marker segment).
+A symbol is never split, so every unit from ``aly_qr`` on sees the job
+change only after an item with ``symbol_last`` or after a marker.
+
+.. code-block:: text
+
+   rd_qr_re    --+                          +--> entry FIFO --> chan follower <-- rd_qr_chan, white_qr_chan
+                 +--> leader (re merge) ----+
+   white_qr_re --+         |                +--> entry FIFO --> lin follower  <-- mmse_lin, white_lin
+                           v
+                         aly_qr
+
+The re merge in front of ``aly_qr`` (``aly_mix_lead``) decides. It writes
+every decision as an entry (source, context, symbol, marker flag) into two
+4-entry FIFOs, one in the chan merge in front of ``aly_qr`` and one in the
+merge in front of ``aly_lin`` (both ``aly_mix_follow``). Each follower
+passes the items of the entry at the head of its FIFO from the named source
+and pops the entry when the segment ends. All three merges therefore give
+the same sequence of segments. ``aly_qr`` needs this because it accepts an
+RE only when the channel group at the head of its result queue belongs to
+the RE's job, and the dispatcher needs it to join rot and lin items one for
+one. The re stream leads because it is the only stream with a segment for
+every symbol: a DFT-spread job that ``aly_white`` does not whiten (linear or
+single-layer) has no channel items on ``white_qr_chan``, only its marker.
+
+Leader
+^^^^^^
+
+The leader decides in a cycle in which it is not inside a segment, from the
+items at the heads of its two sources, and registers the decision. The
+segment's items pass from the next cycle. The rules are:
+
+#. A DFT-spread head can always be chosen.
+#. A CP-OFDM head can be chosen only when its job is clear: every
+   DFT-spread job started before it has sent its eq marker from
+   ``aly_mmse`` to ``aly_idft``.
+#. When both heads can be chosen, the leader takes the source that did not
+   supply the previous segment.
+#. The leader takes the other source than that of the previous segment
+   only if the previous segment ended with ``symbol_last`` or a marker, the
+   chan follower has finished every entry, and the chan follower holds no
+   early channel marker (see Abort below). Otherwise it stays with the
+   source of the previous segment.
+#. The leader decides only when both entry FIFOs have room.
+
+Rule 2 avoids a deadlock through ``aly_mmse``, which serves both paths in
+order. A CP-OFDM item leaves ``aly_mmse`` only behind every older
+DFT-spread item, and a DFT-spread item can wait for a bank of ``aly_idft``,
+which frees only when ``aly_white`` drains, which in turn needs the merges
+to take a DFT-spread segment. A CP-OFDM segment chosen while an older
+DFT-spread item is still in ``aly_mmse`` could therefore wait for a
+DFT-spread segment that cannot start before it ends. Once the eq markers of
+the older DFT-spread jobs have left ``aly_mmse``, no item of the CP-OFDM job
+waits for the DFT-spread path. The ginv marker is not waited for, because
+``aly_mmse`` keeps ginv items in their own output FIFO, which CP-OFDM items
+never use. The leader keeps the clear state per context. When ``aly_rd``
+takes a job start, the leader records for that context the DFT-spread
+contexts whose eq marker is still in ``aly_mmse``, and it removes each one
+as its eq marker leaves. At air rate a CP-OFDM job that starts right after a
+DFT-spread job is clear once the DFT-spread job's last RE has been
+equalized, which is the latency of ``aly_mmse``.
+
+A follower needs no later decision to finish the entries it holds, so a full
+entry FIFO only holds the leader back. Four entries cover the normal lag of
+a follower, which is less than one segment.
+
+Followers
+^^^^^^^^^
+
+A follower passes the item at the head of the entry's source while the item
+belongs to the entry.
 
 .. list-table::
    :header-rows: 1
 
-   * - seed
-     - G
-     - CP-OFDM alone
-     - CP-OFDM behind DFT-spread
-     - added wait
-     - DFT-spread symbol
-   * - 0
-     - 2
-     - 349
-     - 7,657
-     - 7,308
-     - 8,797
-   * - 1
-     - 12
-     - 345
-     - 5,854
-     - 5,509
-     - 8,830
+   * - entry
+     - items that belong
+     - the entry ends
+   * - symbol segment of job j, symbol s
+     - data items of job j with symbol s, and on the chan follower also the marker of job j
+     - after an item with ``symbol_last`` or a marker, or when a head that does not belong is offered
+   * - marker segment of job j
+     - every item of job j
+     - after the marker of job j
 
-All figures are cycles, measured with ``sh dv/tb/top/run_tests.sh large
-dfts_mixed_traffic``. The CP-OFDM symbol that follows a DFT-spread symbol
-therefore misses the 3,000-cycle bound of target 2, which holds for each
-mode on its own. Letting it overtake would need out-of-order completion in
-``aly_qr``, ``aly_lin``, the dispatcher and ``aly_wr``, which this release
-does not have.
+An entry ends at once, without passing an item, when its source has no item
+for it. On the chan follower this is a symbol segment of a DFT-spread job
+that ``aly_white`` does not whiten, and any entry of a job whose channel
+marker the follower has already passed early.
+
+Abort
+^^^^^
+
+An abort cuts the streams of a job independently (``units/aly_rd.rst``,
+Abort). The chan prefix can stop inside a symbol whose REs continue, and a
+re segment can end at its job's marker without ``symbol_last``. ``aly_qr``
+drops an RE whose group was cut only when it finds the job's channel marker
+at the head of its result queue. The chan follower therefore passes a job's
+channel marker inside a symbol segment when the job's channel items stop
+there, and notes this per context. Rule 4 then keeps the leader on the same
+source until the job's RE marker has passed, and until then that source can
+only offer items of the same job. Rule 4 also keeps it there after a
+segment that ended without ``symbol_last``. ``aly_qr``, ``aly_lin``, the
+dispatcher, ``aly_llr`` and ``aly_wr`` therefore never see another job
+between the last item of a cut symbol and the marker of its job.
+
+Wait bounds
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - head offered to the leader
+     - bound
+   * - DFT-spread
+     - at most one CP-OFDM segment starts before its segment
+   * - CP-OFDM, job clear
+     - at most one DFT-spread segment starts before its segment
+
+Rule 4 can add the segments of one aborted job to either bound. The checker
+of ``aly_mix_lead`` asserts both bounds outside that case. A segment is
+never interrupted. A DFT-spread symbol therefore waits for at most one
+CP-OFDM symbol, the one in progress or one chosen in the same cycle, and at
+air rate a CP-OFDM segment ends when its last RE has arrived and passed
+``aly_qr``. A CP-OFDM symbol
+waits at most for one DFT-spread symbol to pass ``aly_qr`` and the engines.
+That is 2 cycles per sample for a 4-layer K-best symbol at K = 8 on two
+engines (2,400 cycles for 1,200 samples) and one cycle per sample for a
+linear symbol (3,240 cycles for NR 1 × 3,240). The wait falls before the
+CP-OFDM symbol's first RE passes the leader, never after its last RE has
+arrived, so at air rate it delays the symbol's last LLR only when the
+engines cannot work off the backlog before that RE arrives. At full NR load
+(4 × 3,276, 11,893 cycles per symbol at 30 kHz) a symbol needs 6,552 engine
+cycles, which leaves room for either DFT-spread symbol.
+
+Each decision takes one cycle. ``aly_qr`` receives the channel groups of a
+segment only after the decision, so the first RE of every segment also
+waits for the decomposition of its group.
+
+The top-level test ``dfts_mixed_traffic`` runs an NR CP-OFDM symbol (4
+layers, 273 PRBs, 256-QAM, K = 8, both engines) that arrives at air rate
+right after an LTE-A DFT-spread symbol (4 layers × 1,200 subcarriers,
+64-QAM) and fails when the CP-OFDM symbol's last LLR is acknowledged more
+than 3,000 cycles after its last RE arrived.
 
 Clock gating
 ------------

@@ -3817,8 +3817,9 @@ successor, and it follows the W beats through those notes.
 
 The environment is assumed to behave as follows:
 
-* it holds a refused input item unchanged, keeps one context per job and
-  uses the tracked context for one job only;
+* it holds a refused input item unchanged, changes the context only after
+  an item with ``symbol_last`` or a marker, and uses the tracked context for
+  one job only;
 * the context table, COMP_BASE and the tracked byte stay fixed, every
   LLR base is 32-byte aligned, a two-codeword job has at least two layers,
   and the tracked job's streams lie in address ranges that no other write

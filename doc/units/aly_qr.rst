@@ -79,7 +79,10 @@ still in the pipeline.
 
 An RE is accepted only when the head of the result queue is a group of its
 own job. A head that belongs to another job means the two streams are out
-of order, and the checker reports it. The rotator takes one RE every 2 cycles. The head is released after
+of order, and the checker reports it. A CP-OFDM job and a DFT-spread job
+can take turns at every symbol end. The merges in front of the unit give
+both inputs the same sequence of symbols and markers (``microarchitecture.rst``,
+Mixed traffic), so the rule holds for interleaved jobs as well. The rotator takes one RE every 2 cycles. The head is released after
 the second cycle of the group's G-th RE, and the next head is available one
 cycle later, so a group costs 2G + 1 cycles in the rotator.
 

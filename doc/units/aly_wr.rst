@@ -5,8 +5,10 @@ aly_wr
 RE's LLRs between the job's codewords, packs each codeword's bytes into
 256-bit beats at consecutive addresses from its LLR base, writes them in
 INCR bursts, and writes a completion record for every job once all of the
-job's LLR writes have been acknowledged. It reports each acknowledged
-record to ``aly_cfg``.
+job's LLR writes have been acknowledged. Records leave in job order. It
+reports each acknowledged record to ``aly_cfg``. A CP-OFDM job and a
+DFT-spread job can reach the unit interleaved at symbol ends, so the unit
+keeps the write state of every job in flight.
 
 Structure
 ---------
@@ -17,13 +19,13 @@ Structure
    * - module
      - contents
    * - ``aly_wr``
-     - step control, burst FIFOs, job-end FIFO, ``busy``
+     - step control, job table, burst FIFOs, job-end FIFO, ``busy``
    * - ``aly_wr_demap``
      - input register, layer-to-codeword demapping
    * - ``aly_wr_packer``
      - one per codeword: fill state, byte buffer, burst forming, 32-beat buffer
    * - ``aly_wr_issue``
-     - AW register, burst choice, records waiting for responses, response tracking, ``wr_cfg_done``
+     - AW register, burst choice, one waiting record per context, record order, response tracking, ``wr_cfg_done``
    * - ``aly_wr_wdata``
      - write order, record beats, beat fetch, W register
    * - ``aly_wr_pkg``
@@ -132,7 +134,9 @@ order, and for each layer bits 0 to Qm − 1 of ``llr[layer]``.
 
 Other bytes of ``llr`` are ignored, as are ``subcarrier``, ``symbol`` and
 ``symbol_first``. The unit places bytes purely by stream order, so it
-relies on the input holding exactly the job's REs in order.
+relies on the input holding exactly each job's REs in order. The items of
+different jobs may interleave, but the context changes only after an item
+with ``symbol_last`` or after a marker.
 
 Packing and strobes
 -------------------
@@ -171,6 +175,26 @@ complementary strobes. Bytes outside the stream are never strobed. WDATA of
 unstrobed bytes is undefined. A job's last bytes are flushed by its marker,
 so an aborted job writes exactly the prefix it received.
 
+Job switches
+------------
+
+After a flush, the packer state of a job is the beat address, the fill
+point (equal to the mark) and the byte count of each codeword. The job
+table holds these for every context, 53 bits per codeword. The packers work
+on one context at a time. When the item in the demap register belongs to
+another context, the step control spends one step on the switch: it writes
+the packers' state into the table row of the old context and loads the row
+of the new one. A context that has not yet been loaded since its job
+started gets its LLR bases, fill point 0 and byte count 0. A job end clears
+the context's row.
+
+The input changes context only after ``symbol_last`` or a marker, which
+both flush, so a switch always finds the packers with no unwritten byte and
+no open burst. The checker asserts this (``a_switch_clean``). Bytes of the
+beat below the loaded mark keep what the previous job left in the byte
+buffer. They are not strobed, and WDATA of unstrobed bytes is undefined. A
+switch therefore writes no extra beat and no byte twice.
+
 Burst formation
 ---------------
 
@@ -205,14 +229,14 @@ from the ports alone.
      - the writes of one codeword stream are issued in stream order
    * - codewords of one job
      - bursts of the two codewords of a job interleave, and when both have a burst ready they alternate
-   * - job order of LLR writes
-     - every LLR burst of a job is issued before any LLR burst of a later job
+   * - jobs interleave at symbol ends
+     - in each codeword's burst order, the bursts of one symbol of one job are contiguous, and a job's bursts follow the order of its items
    * - record after responses
-     - a job's record AW is issued only after the B responses of every write issued before it, which include all of that job's LLR writes
+     - a job's record AW is issued only after the B responses of every write issued before its job end reached the issue stage, which include all of that job's LLR writes
    * - later jobs do not wait
      - LLR bursts of later jobs can be issued while a record waits for responses, so a record can follow LLR writes of later jobs
    * - record order
-     - records are issued in job order, and a waiting record is issued before any further LLR burst once its responses are in
+     - records are issued in job order (by sequence number), whatever order the job ends arrive in, and the oldest waiting record is issued before any further LLR burst once its responses are in
    * - data after address
      - W beats follow the AW order, and the first W beat of a burst is presented no earlier than the cycle after its AWVALID rises, without waiting for AWREADY
    * - outstanding writes
@@ -243,6 +267,14 @@ LLR writes and the context table.
    * - FLAGS
      - [8] marker status READ_ERROR, [9] an LLR write of the job had an error response, [10] marker status ABORTED
 
+A job end passed to the issue stage waits in the record slot of its
+context, together with the count of writes issued so far. The next record
+is the one of the context whose sequence number (``cfg_all_job[ctx].seq``)
+equals the number of records issued since reset, modulo 128. The match is
+registered, so consecutive records are at least two cycles apart. A job
+that ends before an older job waits in its slot until that job's record
+has been issued.
+
 An INVALID job has no LLR items, so it writes only its record. The record
 goes to cfg_wr_comp_base + 32 · ((cfg_wr_comp_slot + n) mod 64), where n is
 the number of records issued whose done pulse has not yet been given. This
@@ -255,7 +287,9 @@ Rates and buffers
 -----------------
 
 The unit takes one item per cycle. An item with ``symbol_last`` takes one
-more cycle for its flush, and a marker takes two (flush, then job end).
+more cycle for its flush, and a marker takes two (flush, then job end). An
+item of another context than the packers' takes one more cycle for the
+switch.
 The write channels carry one beat per cycle, so a four-layer 256-QAM job (32
 bytes per RE) runs at one RE per cycle with either one or two codewords,
 given enough outstanding writes to cover the response latency.
@@ -275,9 +309,12 @@ given enough outstanding writes to cover the response latency.
    * - job-end FIFO
      - 4
      - marker status and byte counts of finished jobs
+   * - job table
+     - 8 contexts × 2 codewords × 53 bits
+     - beat address, fill point and byte count of every job between its symbols
    * - waiting records
-     - 8
-     - jobs whose record waits for responses
+     - one per context
+     - jobs whose record waits for responses or for an older record
    * - record FIFO
      - 8
      - record contents between AW and W
@@ -343,6 +380,12 @@ Assertions
      - no LLR beat reaches past the bytes of its stream that have entered
    * - ``a_stream_complete``
      - a done pulse finds every byte of the job's streams written
+   * - ``a_switch_point``
+     - the input context changes only after an item with ``symbol_last`` or a marker
+   * - ``a_switch_clean``
+     - a switch finds no unwritten byte and no open burst in either packer
+   * - ``a_record_order``
+     - records are issued in sequence order, and a waiting record's context never repeats
 
 ``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` restate
 for every byte the write order proof of ``dv/formal/wr_order``, described
