@@ -14,7 +14,8 @@ rtl/common/aly_ram_1p.sv
 rtl/common/aly_ram_1r1w.sv
 rtl/common/aly_reset_sync.sv
 rtl/common/aly_stream_fork.sv
-rtl/common/aly_stream_merge.sv
+rtl/common/aly_mix_lead.sv
+rtl/common/aly_mix_follow.sv
 rtl/cfg/aly_cfg.sv
 rtl/cfg/aly_cfg_check.sv
 rtl/cfg/aly_cfg_jobs.sv

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_top.sv" -match "*mmse_idft_*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_top.sv" -match "*mmse_white_*"
 // The small build has one engine, so the second engine enable has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*aly_top.sv" -match "*pm_array_engine_enable*"
+// Only the chan follower can hold the leader back from a switch, so the idle
+// output of the lin follower is not read.
+lint_off -rule UNUSEDSIGNAL -file "*aly_top.sv" -match "*lin_follow_idle*"

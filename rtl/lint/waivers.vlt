@@ -9,3 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/aly_pkg.sv" -match "*'job'*"
 // synchronous use of an asynchronous reset; the design itself uses it only
 // asynchronously.
 lint_off -rule SYNCASYNCNET
+// The segment merges read only the context, symbol, marker and symbol_last
+// of an item header.
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead.sv" -match "*_hdr*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_follow.sv" -match "*_hdr*"

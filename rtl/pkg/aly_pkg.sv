@@ -368,6 +368,14 @@ package aly_pkg;
     llr_t [LAYERS_MAX-1:0][QM_MAX-1:0] llr;
   } llr_item_t;
 
+  // one merge decision: a symbol or the marker of a job from source a or b
+  typedef struct packed {
+    logic source_b;
+    ctx_t ctx;
+    symbol_t symbol;
+    logic marker;
+  } mix_entry_t;
+
   // aly_wr to aly_cfg: a job's record is written and acknowledged
   typedef struct packed {
     ctx_t ctx;

@@ -433,6 +433,15 @@ module aly_top
     eq_item_t white_lin_item;
     logic rd_job_take;
     logic rd_job_dfts;
+    logic mmse_release;
+    logic [NUM_CTX-1:0] ctx_whiten;
+    logic mix_entry_valid;
+    logic mix_entry_ready;
+    mix_entry_t mix_entry;
+    logic chan_entry_ready;
+    logic lin_entry_ready;
+    logic chan_follow_idle;
+    logic lin_follow_idle;
 
     // DFT-spread items wait in aly_mmse until aly_pm feeds the pair. The wake
     // is taken after this hold, so a quiesce in progress can finish.
@@ -444,9 +453,16 @@ module aly_top
     assign unit_wake[UNIT_IDFT] = dfts_idft_valid;
     assign unit_wake[UNIT_WHITE] = dfts_white_valid || idft_white_valid;
 
-    // job order for the merges
+    // job starts and DFT-spread markers leaving aly_mmse, for the merge order
     assign rd_job_take = cfg_rd_start_valid && rd_cfg_start_ready;
     assign rd_job_dfts = ctx_dfts[cfg_rd_start_ctx];
+    assign mmse_release = mmse_idft_valid && mmse_idft_ready && mmse_idft_item.hdr.marker;
+
+    // DFT-spread jobs that aly_white sends channel groups for
+    for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx_whiten
+      assign ctx_whiten[ctx] = ctx_dfts[ctx] && !cfg_all_job[ctx].det_linear &&
+          cfg_all_job[ctx].layers > layer_count_t'(1);
+    end
 
     // inverse DFT
     aly_idft #(
@@ -491,70 +507,84 @@ module aly_top
         .white_lin_item     (white_lin_item)
     );
 
-    // aly_qr channel input
-    aly_stream_merge #(
-        .WIDTH($bits(chan_item_t)),
-        .JOBS (NUM_CTX)
-    ) u_qr_chan_merge (
-        .clk       (clk),
-        .rst_n     (rst_n_sync),
-        .job_valid (rd_job_take),
-        .job_b     (rd_job_dfts),
-        .in_a_valid(rd_qr_chan_valid),
-        .in_a_ready(rd_qr_chan_ready),
-        .in_a_data (rd_qr_chan_item),
-        .in_a_last (rd_qr_chan_item.hdr.marker),
-        .in_b_valid(white_qr_chan_valid),
-        .in_b_ready(white_qr_chan_ready),
-        .in_b_data (white_qr_chan_item),
-        .in_b_last (white_qr_chan_item.hdr.marker),
-        .out_valid (merge_qr_chan_valid),
-        .out_ready (merge_qr_chan_ready),
-        .out_data  (merge_qr_chan_item)
+    // aly_qr RE input, which decides the order of all three merges
+    aly_mix_lead #(
+        .WIDTH($bits(re_item_t))
+    ) u_qr_re_merge (
+        .clk          (clk),
+        .rst_n        (rst_n_sync),
+        .job_valid    (rd_job_take),
+        .job_ctx      (cfg_rd_start_ctx),
+        .job_b        (rd_job_dfts),
+        .release_valid(mmse_release),
+        .release_ctx  (mmse_idft_item.hdr.ctx),
+        .in_a_valid   (rd_qr_re_valid),
+        .in_a_ready   (rd_qr_re_ready),
+        .in_a_data    (rd_qr_re_item),
+        .in_a_hdr     (rd_qr_re_item.hdr),
+        .in_b_valid   (white_qr_re_valid),
+        .in_b_ready   (white_qr_re_ready),
+        .in_b_data    (white_qr_re_item),
+        .in_b_hdr     (white_qr_re_item.hdr),
+        .out_valid    (merge_qr_re_valid),
+        .out_ready    (merge_qr_re_ready),
+        .out_data     (merge_qr_re_item),
+        .entry_valid  (mix_entry_valid),
+        .entry_ready  (mix_entry_ready),
+        .entry        (mix_entry),
+        .follow_idle  (chan_follow_idle)
     );
 
-    // aly_qr RE input
-    aly_stream_merge #(
-        .WIDTH($bits(re_item_t)),
-        .JOBS (NUM_CTX)
-    ) u_qr_re_merge (
-        .clk       (clk),
-        .rst_n     (rst_n_sync),
-        .job_valid (rd_job_take),
-        .job_b     (rd_job_dfts),
-        .in_a_valid(rd_qr_re_valid),
-        .in_a_ready(rd_qr_re_ready),
-        .in_a_data (rd_qr_re_item),
-        .in_a_last (rd_qr_re_item.hdr.marker),
-        .in_b_valid(white_qr_re_valid),
-        .in_b_ready(white_qr_re_ready),
-        .in_b_data (white_qr_re_item),
-        .in_b_last (white_qr_re_item.hdr.marker),
-        .out_valid (merge_qr_re_valid),
-        .out_ready (merge_qr_re_ready),
-        .out_data  (merge_qr_re_item)
+    assign mix_entry_ready = chan_entry_ready && lin_entry_ready;
+
+    // aly_qr channel input
+    aly_mix_follow #(
+        .WIDTH       ($bits(chan_item_t)),
+        .EARLY_MARKER(1'b1)
+    ) u_qr_chan_merge (
+        .clk        (clk),
+        .rst_n      (rst_n_sync),
+        .entry_valid(mix_entry_valid && mix_entry_ready),
+        .entry_ready(chan_entry_ready),
+        .entry      (mix_entry),
+        .b_silent   (~ctx_whiten),
+        .idle       (chan_follow_idle),
+        .in_a_valid (rd_qr_chan_valid),
+        .in_a_ready (rd_qr_chan_ready),
+        .in_a_data  (rd_qr_chan_item),
+        .in_a_hdr   (rd_qr_chan_item.hdr),
+        .in_b_valid (white_qr_chan_valid),
+        .in_b_ready (white_qr_chan_ready),
+        .in_b_data  (white_qr_chan_item),
+        .in_b_hdr   (white_qr_chan_item.hdr),
+        .out_valid  (merge_qr_chan_valid),
+        .out_ready  (merge_qr_chan_ready),
+        .out_data   (merge_qr_chan_item)
     );
 
     // aly_lin input
-    aly_stream_merge #(
-        .WIDTH($bits(eq_item_t)),
-        .JOBS (NUM_CTX)
+    aly_mix_follow #(
+        .WIDTH       ($bits(eq_item_t)),
+        .EARLY_MARKER(1'b0)
     ) u_lin_merge (
-        .clk       (clk),
-        .rst_n     (rst_n_sync),
-        .job_valid (rd_job_take),
-        .job_b     (rd_job_dfts),
-        .in_a_valid(mmse_lin_valid),
-        .in_a_ready(mmse_lin_ready),
-        .in_a_data (mmse_lin_item),
-        .in_a_last (mmse_lin_item.hdr.marker),
-        .in_b_valid(white_lin_valid),
-        .in_b_ready(white_lin_ready),
-        .in_b_data (white_lin_item),
-        .in_b_last (white_lin_item.hdr.marker),
-        .out_valid (merge_lin_valid),
-        .out_ready (merge_lin_ready),
-        .out_data  (merge_lin_item)
+        .clk        (clk),
+        .rst_n      (rst_n_sync),
+        .entry_valid(mix_entry_valid && mix_entry_ready),
+        .entry_ready(lin_entry_ready),
+        .entry      (mix_entry),
+        .b_silent   ('0),
+        .idle       (lin_follow_idle),
+        .in_a_valid (mmse_lin_valid),
+        .in_a_ready (mmse_lin_ready),
+        .in_a_data  (mmse_lin_item),
+        .in_a_hdr   (mmse_lin_item.hdr),
+        .in_b_valid (white_lin_valid),
+        .in_b_ready (white_lin_ready),
+        .in_b_data  (white_lin_item),
+        .in_b_hdr   (white_lin_item.hdr),
+        .out_valid  (merge_lin_valid),
+        .out_ready  (merge_lin_ready),
+        .out_data   (merge_lin_item)
     );
   end else begin : g_cp_ofdm
     assign merge_qr_chan_valid = rd_qr_chan_valid;
