@@ -25,7 +25,8 @@ rtl/checkers/aly_qr_step_checker.sv
 rtl/checkers/aly_ram_checker.sv
 rtl/checkers/aly_rd_checker.sv
 rtl/checkers/aly_stream_fork_checker.sv
-rtl/checkers/aly_stream_merge_checker.sv
+rtl/checkers/aly_mix_lead_checker.sv
+rtl/checkers/aly_mix_follow_checker.sv
 rtl/checkers/aly_white_checker.sv
 rtl/checkers/aly_top_cover.sv
 rtl/checkers/aly_wr_checker.sv

@@ -70,16 +70,45 @@ bind aly_ram_1r1w aly_ram_checker #(
     .addr  (read_addr)
 );
 
-bind aly_stream_merge aly_stream_merge_checker #(
-    .WIDTH(WIDTH),
-    .JOBS (JOBS)
+bind aly_mix_lead aly_mix_lead_checker #(
+    .WIDTH(WIDTH)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_valid    (job_valid),
+    .job_ctx      (job_ctx),
+    .job_b        (job_b),
+    .release_valid(release_valid),
+    .release_ctx  (release_ctx),
+    .in_a_valid   (in_a_valid),
+    .in_a_ready   (in_a_ready),
+    .in_a_data    (in_a_data),
+    .in_a_hdr     (in_a_hdr),
+    .in_b_valid   (in_b_valid),
+    .in_b_ready   (in_b_ready),
+    .in_b_data    (in_b_data),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_data     (out_data),
+    .entry_valid  (entry_valid),
+    .entry_ready  (entry_ready),
+    .follow_idle  (follow_idle),
+    .decide       (decide),
+    .pick_b       (pick_b),
+    .active_q     (active_q),
+    .segment_q    (segment_q),
+    .last_b_q     (last_b_q),
+    .clean_q      (clean_q),
+    .pending_q    (pending_q),
+    .blocker_q    (blocker_q)
+);
+
+bind aly_mix_follow aly_mix_follow_checker #(
+    .WIDTH       (WIDTH),
+    .EARLY_MARKER(EARLY_MARKER)
 ) u_checker (
     .clk       (clk),
     .rst_n     (rst_n),
-    .job_valid (job_valid),
-    .job_ready (job_ready),
-    .head_valid(head_valid),
-    .head_b    (head_b),
     .in_a_valid(in_a_valid),
     .in_a_ready(in_a_ready),
     .in_a_data (in_a_data),
@@ -89,5 +118,9 @@ bind aly_stream_merge aly_stream_merge_checker #(
     .out_valid (out_valid),
     .out_ready (out_ready),
     .out_data  (out_data),
-    .job_count (job_count)
+    .head_valid(head_valid),
+    .head      (head),
+    .item      (item),
+    .fire      (fire),
+    .early_q   (early_q)
 );

@@ -36,5 +36,9 @@ bind aly_wr aly_wr_checker #(
     .record_ctx       (u_issue.record.ctx),
     .record_slot      (u_issue.record_slot),
     .order_push       (u_wdata.issue_wdata_order_valid),
-    .order_ready      (u_wdata.order_ready)
+    .order_ready      (u_wdata.order_ready),
+    .switch_step      (switch_step),
+    .pack_live        (pack_live_q),
+    .pack_open        ({u_packer1.open_count_q != '0, u_packer0.open_count_q != '0}),
+    .pack_unwritten   ({u_packer1.fill_q != u_packer1.mark_q, u_packer0.fill_q != u_packer0.mark_q})
 );

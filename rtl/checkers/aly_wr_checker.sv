@@ -39,7 +39,11 @@ module aly_wr_checker
     input ctx_t                         record_ctx,
     input logic        [RING_IDX_W-1:0] record_slot,
     input logic                         order_push,
-    input logic                         order_ready
+    input logic                         order_ready,
+    input logic                         switch_step,
+    input logic                         pack_live,
+    input logic        [           1:0] pack_open,
+    input logic        [           1:0] pack_unwritten
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -289,6 +293,46 @@ module aly_wr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       record_go |-> record_slot == cfg_all_job[record_ctx].seq[RING_IDX_W-1:0])
   else $error("aly_wr: record slot disagrees with the sequence number");
+
+  // the input moves to another job only after a symbol end or a marker
+  logic in_open_q;
+  ctx_t in_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open_q <= 1'b0;
+      in_ctx_q  <= '0;
+    end else if (take) begin
+      in_open_q <= !llr_wr_item.hdr.marker && !llr_wr_item.hdr.symbol_last;
+      in_ctx_q  <= llr_wr_item.hdr.ctx;
+    end
+  end
+
+  a_switch_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && in_open_q |-> llr_wr_item.hdr.ctx == in_ctx_q)
+  else $error("aly_wr: input changed job inside a symbol");
+
+  a_switch_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      switch_step && pack_live |-> pack_open == '0 && pack_unwritten == '0)
+  else $error("aly_wr: job switch with bytes or a burst of the old job pending");
+
+  // records leave in sequence order
+  logic [RING_PTR_W-1:0] record_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_count_q <= '0;
+    end else if (record_go) begin
+      record_count_q <= record_count_q + 1'b1;
+    end
+  end
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_go |-> cfg_all_job[record_ctx].seq[RING_PTR_W-1:0] == record_count_q)
+  else $error("aly_wr: record issued out of sequence order");
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_ready)

@@ -24,3 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_activity_counter.sv" -match "*enable_bit
 lint_off -rule UNUSEDSIGNAL -file "*aly_qr_rotate_checker.sv" -match "*cfg_all_job*"
 // The tie index of a tree candidate reads only its parent rank and child bit.
 lint_off -rule UNUSEDSIGNAL -file "*aly_kb_tree_order_pkg.sv" -match "*cand*"
+// The merge checkers read only the context, symbol and marker of the headers
+// and entries they are given.
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead_checker.sv" -match "*in_a_hdr*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead_checker.sv" -match "*segment_q*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_follow_checker.sv" -match "*item*"
