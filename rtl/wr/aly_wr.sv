@@ -51,8 +51,13 @@ module aly_wr
   logic append;
   logic flush;
   logic job_end;
-  logic job_open_q;
-  logic job_start;
+  logic switch_step;
+  ctx_t pack_ctx_q;
+  logic pack_live_q;
+  cw_state_t [1:0] pack_state;
+  cw_state_t [1:0] load_state;
+  cw_state_t [NUM_CTX-1:0][1:0] table_q;
+  logic [NUM_CTX-1:0] table_open_q;
 
   logic [1:0] pack_space;
   byte_count_t [1:0] pack_byte_count;
@@ -97,31 +102,65 @@ module aly_wr
       .demap_pack_item (demap_pack_item)
   );
 
+  // An item of another job first takes a step to swap the packers' state.
+  // The input changes job only after a flush, so nothing is left half
+  // written when the state is put away.
+  assign switch_step = demap_pack_valid && (!pack_live_q || demap_pack_item.ctx != pack_ctx_q);
+
+  always_comb begin
+    if (table_open_q[demap_pack_item.ctx]) begin
+      load_state = table_q[demap_pack_item.ctx];
+    end else begin
+      load_state[0].addr = cfg_all_job[demap_pack_item.ctx].llr_base0[AXI_ADDR_W-1:BEAT_OFFSET_W];
+      load_state[1].addr = cfg_all_job[demap_pack_item.ctx].llr_base1[AXI_ADDR_W-1:BEAT_OFFSET_W];
+      for (int c = 0; c < 2; c++) begin
+        load_state[c].fill  = '0;
+        load_state[c].count = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_ctx_q   <= '0;
+      pack_live_q  <= 1'b0;
+      table_open_q <= '0;
+    end else begin
+      if (switch_step) begin
+        pack_ctx_q  <= demap_pack_item.ctx;
+        pack_live_q <= 1'b1;
+        if (pack_live_q) begin
+          table_open_q[pack_ctx_q] <= 1'b1;
+        end
+      end else if (job_end) begin
+        pack_live_q <= 1'b0;
+        table_open_q[pack_ctx_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (switch_step && pack_live_q) begin
+      table_q[pack_ctx_q] <= pack_state;
+    end
+  end
+
   // Each step may write one beat and close one burst per codeword, so a
   // symbol end takes a second step to flush, and a marker flushes and then
   // queues the job end.
   assign room = &pack_space && &burst_fifo_ready && job_fifo_ready;
-  assign go = demap_pack_valid && room;
+  assign go = demap_pack_valid && room && !switch_step;
   assign final_step = step_q || (!demap_pack_item.marker && !demap_pack_item.symbol_last);
   assign demap_pack_ready = go && final_step;
   assign append = go && !step_q && !demap_pack_item.marker;
   assign flush = go && (step_q ? !demap_pack_item.marker : demap_pack_item.marker);
   assign job_end = go && step_q && demap_pack_item.marker;
-  assign job_start = append && !job_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= 1'b0;
-      job_open_q <= 1'b0;
-    end else begin
-      if (go) begin
-        step_q <= !final_step;
-      end
-      if (job_start) begin
-        job_open_q <= 1'b1;
-      end else if (job_end) begin
-        job_open_q <= 1'b0;
-      end
+    end else if (go) begin
+      step_q <= !final_step;
     end
   end
 
@@ -131,8 +170,9 @@ module aly_wr
   ) u_packer0 (
       .clk         (clk),
       .rst_n       (rst_n),
-      .job_start   (job_start),
-      .job_base    (cfg_all_job[demap_pack_item.ctx].llr_base0[AXI_ADDR_W-1:BEAT_OFFSET_W]),
+      .load        (switch_step),
+      .load_state  (load_state[0]),
+      .state       (pack_state[0]),
       .job_ctx     (demap_pack_item.ctx),
       .append      (append),
       .append_count(demap_pack_item.count0),
@@ -153,8 +193,9 @@ module aly_wr
   ) u_packer1 (
       .clk         (clk),
       .rst_n       (rst_n),
-      .job_start   (job_start),
-      .job_base    (cfg_all_job[demap_pack_item.ctx].llr_base1[AXI_ADDR_W-1:BEAT_OFFSET_W]),
+      .load        (switch_step),
+      .load_state  (load_state[1]),
+      .state       (pack_state[1]),
       .job_ctx     (demap_pack_item.ctx),
       .append      (append),
       .append_count(demap_pack_item.count1),
@@ -215,6 +256,7 @@ module aly_wr
       .clk                        (clk),
       .rst_n                      (rst_n),
       .gate_open                  (gate_open),
+      .cfg_all_job                (cfg_all_job),
       .cfg_wr_comp_base           (cfg_wr_comp_base),
       .cfg_wr_comp_slot           (cfg_wr_comp_slot),
       .pack_issue_burst_valid     (pack_issue_burst_valid),

@@ -7,6 +7,7 @@ module aly_wr_issue
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          gate_open,
+    input  job_t        [    NUM_CTX-1:0] cfg_all_job,
     input  addr_t                         cfg_wr_comp_base,
     input  logic        [ RING_IDX_W-1:0] cfg_wr_comp_slot,
     input  logic        [            1:0] pack_issue_burst_valid,
@@ -43,6 +44,7 @@ module aly_wr_issue
 
   localparam int unsigned TAG_DEPTH = WRITES_MAX;
   localparam int unsigned RECORD_COUNT_W = $clog2(NUM_CTX + 1);
+  localparam int unsigned ORDER_W = RING_PTR_W;
 
   typedef logic [WRITE_COUNT_W-1:0] write_count_t;
 
@@ -60,12 +62,18 @@ module aly_wr_issue
   logic waiting_push;
   logic waiting_ready;
   logic waiting_valid;
-  logic waiting_pop;
   waiting_t waiting_in;
-  waiting_t waiting;
-  logic [$clog2(NUM_CTX+1)-1:0] waiting_count;
-  write_count_t waiting_lag;
+  job_end_t waiting;
   logic record_go;
+  waiting_t [NUM_CTX-1:0] slot_q;
+  logic [NUM_CTX-1:0] slot_full_q;
+  logic [NUM_CTX-1:0] slot_acked_q;
+  write_count_t [NUM_CTX-1:0] slot_lag;
+  logic [NUM_CTX-1:0] slot_next;
+  logic [ORDER_W-1:0] record_seq_q;
+  logic head_valid_q;
+  ctx_t head_ctx_q;
+  ctx_t head_ctx;
 
   logic [1:0] burst_ready_to_go;
   logic burst_go;
@@ -89,10 +97,8 @@ module aly_wr_issue
   assign aw_load = (!m_axi_awvalid || m_axi_awready) && room;
 
   // hold records until every earlier write has its response
-  assign waiting_lag = b_count_q - waiting.target;
-  assign record_go = aw_load && waiting_valid && !waiting_lag[WRITE_COUNT_W-1] &&
+  assign record_go = aw_load && waiting_valid && slot_acked_q[head_ctx_q] &&
       issue_wdata_record_ready;
-  assign waiting_pop = record_go;
 
   // pick a codeword burst, alternating when both are ready
   always_comb begin
@@ -125,37 +131,92 @@ module aly_wr_issue
     waiting_in.target = aw_count_q + write_count_t'(record_go);
   end
 
-  aly_fifo #(
-      .WIDTH($bits(waiting_t)),
-      .DEPTH(NUM_CTX)
-  ) u_waiting_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (waiting_push),
-      .in_ready (waiting_ready),
-      .in_data  (waiting_in),
-      .out_valid(waiting_valid),
-      .out_ready(waiting_pop),
-      .out_data (waiting),
-      .count    (waiting_count)
-  );
+  // One slot per context holds a finished job until its record is due.
+  // Records leave in sequence order, so a job that finished before an
+  // older one waits here for it.
+  assign waiting_ready = !slot_full_q[pack_issue_job.ctx];
+
+  always_comb begin
+    slot_next = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      slot_next[c] = slot_full_q[c] && cfg_all_job[c].seq[ORDER_W-1:0] == record_seq_q;
+    end
+    head_ctx = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (slot_next[c]) begin
+        head_ctx = ctx_t'(c);
+      end
+    end
+  end
+
+  // A slot can wait behind older jobs for far more responses than the count
+  // width spans, so note the responses as complete while the lag is small.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      slot_lag[c] = b_count_q - slot_q[c].target;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_acked_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (waiting_push && pack_issue_job.ctx == ctx_t'(c)) begin
+          slot_acked_q[c] <= 1'b0;
+        end else if (slot_full_q[c] && !slot_lag[c][WRITE_COUNT_W-1]) begin
+          slot_acked_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // register the choice of the next record, which is stale for one cycle
+  // after each record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_full_q  <= '0;
+      record_seq_q <= '0;
+      head_valid_q <= 1'b0;
+      head_ctx_q   <= '0;
+    end else begin
+      if (waiting_push) begin
+        slot_full_q[pack_issue_job.ctx] <= 1'b1;
+      end
+      if (record_go) begin
+        slot_full_q[head_ctx_q] <= 1'b0;
+        record_seq_q <= record_seq_q + 1'b1;
+      end
+      head_valid_q <= |slot_next && !record_go;
+      head_ctx_q   <= head_ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (waiting_push) begin
+      slot_q[pack_issue_job.ctx] <= waiting_in;
+    end
+  end
+
+  assign waiting_valid = head_valid_q;
+  assign waiting = slot_q[head_ctx_q].job;
 
   // rank the record status, most severe first
   always_comb begin
-    record.ctx = waiting.job.ctx;
-    record.bytes0 = waiting.job.bytes0;
-    record.bytes1 = waiting.job.bytes1;
-    record.flags[0] = waiting.job.status == STATUS_READ_ERROR;
-    record.flags[1] = write_error_q[waiting.job.ctx];
-    record.flags[2] = waiting.job.status == STATUS_ABORTED;
-    record.field = (waiting.job.status == STATUS_INVALID) ? waiting.job.field : FIELD_NONE;
-    if (waiting.job.status == STATUS_ABORTED) begin
+    record.ctx = waiting.ctx;
+    record.bytes0 = waiting.bytes0;
+    record.bytes1 = waiting.bytes1;
+    record.flags[0] = waiting.status == STATUS_READ_ERROR;
+    record.flags[1] = write_error_q[waiting.ctx];
+    record.flags[2] = waiting.status == STATUS_ABORTED;
+    record.field = (waiting.status == STATUS_INVALID) ? waiting.field : FIELD_NONE;
+    if (waiting.status == STATUS_ABORTED) begin
       record.status = STATUS_ABORTED;
-    end else if (waiting.job.status == STATUS_INVALID) begin
+    end else if (waiting.status == STATUS_INVALID) begin
       record.status = STATUS_INVALID;
-    end else if (write_error_q[waiting.job.ctx]) begin
+    end else if (write_error_q[waiting.ctx]) begin
       record.status = STATUS_WRITE_ERROR;
-    end else if (waiting.job.status == STATUS_READ_ERROR) begin
+    end else if (waiting.status == STATUS_READ_ERROR) begin
       record.status = STATUS_READ_ERROR;
     end else begin
       record.status = STATUS_OK;
@@ -277,7 +338,7 @@ module aly_wr_issue
     end
   end
 
-  assign busy = m_axi_awvalid || tag_count != '0 || waiting_count != '0 || wr_cfg_done_valid ||
+  assign busy = m_axi_awvalid || tag_count != '0 || slot_full_q != '0 || wr_cfg_done_valid ||
       records_open_q != '0;
 
 endmodule

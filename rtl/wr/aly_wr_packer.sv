@@ -8,8 +8,9 @@ module aly_wr_packer
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic                         job_start,
-    input  beat_addr_t                   job_base,
+    input  logic                         load,
+    input  cw_state_t                    load_state,
+    output cw_state_t                    state,
     input  ctx_t                         job_ctx,
     input  logic                         append,
     input  logic        [CW_COUNT_W-1:0] append_count,
@@ -68,7 +69,7 @@ module aly_wr_packer
   assign complete   = append && append_end >= (BEAT_OFFSET_W + 2)'(BEAT_BYTES);
   assign flush_beat = flush && fill_q != mark_q;
   assign beat_write = complete || flush_beat;
-  assign beat_addr  = job_start ? job_base : addr_q;
+  assign beat_addr  = addr_q;
 
   // select the bytes this append fills
   always_comb begin
@@ -113,17 +114,21 @@ module aly_wr_packer
       open_addr_q <= '0;
       byte_count_q <= '0;
     end else begin
+      if (load) begin
+        fill_q <= load_state.fill;
+        mark_q <= load_state.fill;
+        byte_count_q <= load_state.count;
+        addr_q <= load_state.addr;
+      end
       if (append) begin
         fill_q <= BEAT_OFFSET_W'(append_end);
         byte_count_q <= byte_count_q + byte_count_t'(append_count);
       end
       if (complete) begin
         mark_q <= '0;
+        addr_q <= addr_q + 1'b1;
       end else if (flush_beat) begin
         mark_q <= fill_q;
-      end
-      if (job_start || complete) begin
-        addr_q <= beat_addr + beat_addr_t'(complete);
       end
       if (beat_write && open_count_q == '0) begin
         open_addr_q <= beat_addr;
@@ -178,6 +183,14 @@ module aly_wr_packer
       .read_addr   (read_ptr_q),
       .read_data   (read_beat)
   );
+
+  // Between symbols the mark equals the fill point and no burst is open, so
+  // these three fields are all a job needs to resume.
+  always_comb begin
+    state.addr  = addr_q;
+    state.fill  = fill_q;
+    state.count = byte_count_q;
+  end
 
   assign space = level_q != LEVEL_W'(BEAT_DEPTH);
   assign byte_count = byte_count_q;

@@ -46,6 +46,13 @@ package aly_wr_pkg;
     logic [BURST_LEN_W-1:0] last_beat;
   } burst_t;
 
+  // write state of one codeword of a job between its symbols
+  typedef struct packed {
+    beat_addr_t addr;
+    logic [BEAT_OFFSET_W-1:0] fill;
+    byte_count_t count;
+  } cw_state_t;
+
   // a demapped item
   typedef struct packed {
     logic marker;

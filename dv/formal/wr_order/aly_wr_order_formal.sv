@@ -152,7 +152,7 @@ module aly_wr_order_formal
     end else begin
       in_hold_q <= llr_wr_valid && !llr_wr_ready;
       if (take) begin
-        job_open_q <= !llr_wr_item.hdr.marker;
+        job_open_q <= !llr_wr_item.hdr.marker && !llr_wr_item.hdr.symbol_last;
       end
       if (take && llr_wr_item.hdr.marker && llr_wr_item.hdr.ctx == track_ctx) begin
         track_ended_q <= 1'b1;
@@ -167,8 +167,8 @@ module aly_wr_order_formal
     end
   end
 
-  // Offer a held item unchanged, keep one context per job and use the
-  // tracked context for one job only.
+  // Offer a held item unchanged, change the context only after a symbol end
+  // or a marker and use the tracked context for one job only.
   always_comb begin
     if (in_hold_q) begin
       assume (llr_wr_valid && llr_wr_item == in_item_q);
