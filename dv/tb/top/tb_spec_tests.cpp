@@ -64,22 +64,32 @@ void pick_read_errors(Tb& tb, const Job& job, std::map<uint32_t, int>& errors,
 
 }  // namespace
 
-// Every LLR stream must be strobed in stream order, LLR bursts must be
-// issued in job order, every record must land in its slot in job order, and
-// a record's AW must follow the B responses of all its job's LLR bursts. Jobs are looked up in the driver's pending list,
-// so the run must start from reset with sequence number zero.
+// Every LLR stream must be strobed in stream order, and LLR bursts of jobs
+// of one mode must be issued in job order. Jobs of different modes can
+// interleave, but among the writes of one codeword index the beats of one
+// symbol of one job must be contiguous. Every record must land in its slot
+// in job order, and a record's AW must follow the B responses of all its
+// job's LLR bursts. Jobs are looked up in the driver's pending list, so the
+// run must start from reset with sequence number zero.
 void watch_write_order(Tb& tb, Driver& driver) {
+  struct Run {
+    bool open = false;
+    uint32_t seq = 0, symbol = 0;
+  };
   struct State {
     std::map<uint32_t, uint32_t> next_byte;  // by stream base
     std::map<uint32_t, int> outstanding;     // LLR bursts without B, by seq
     uint32_t records = 0;
-    uint32_t llr_seq = 0;  // newest job with an LLR burst
+    bool llr_seen[2] = {false, false};
+    uint32_t llr_seq[2] = {0, 0};  // newest job with an LLR burst, by mode
+    Run run[2];                    // symbol being written, by codeword index
+    std::set<std::pair<uint32_t, uint32_t>> closed[2];
   };
   auto state = std::make_shared<State>();
 
   // the pending job whose LLR stream holds an address
-  auto stream_of = [&driver](uint32_t address, uint32_t* base,
-                             uint32_t* bytes) -> const Job* {
+  auto stream_of = [&driver](uint32_t address, uint32_t* base, uint32_t* bytes,
+                             int* codeword = nullptr) -> const Job* {
     for (const Job& job : driver.pending) {
       if (job.invalid_field) continue;
       for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
@@ -88,6 +98,7 @@ void watch_write_order(Tb& tb, Driver& driver) {
         if (address >= start && address - start < round32(size)) {
           *base = start;
           *bytes = size;
+          if (codeword) *codeword = c;
           return &job;
         }
       }
@@ -104,10 +115,12 @@ void watch_write_order(Tb& tb, Driver& driver) {
         if (!in_ring(address)) {
           const Job* job = stream_of(address, &base, &bytes);
           if (!job) return;
-          tb.check(job->seq >= state->llr_seq,
-                   format("LLR burst of job seq %u issued after one of job seq %u",
-                          job->seq, state->llr_seq));
-          state->llr_seq = job->seq;
+          const int mode = job->spec.dfts ? 1 : 0;
+          tb.check(!state->llr_seen[mode] || job->seq >= state->llr_seq[mode],
+                   format("LLR burst of %s job seq %u issued after one of job seq %u",
+                          mode ? "DFT-spread" : "CP-OFDM", job->seq, state->llr_seq[mode]));
+          state->llr_seen[mode] = true;
+          state->llr_seq[mode] = job->seq;
           ++state->outstanding[job->seq];
           return;
         }
@@ -123,7 +136,9 @@ void watch_write_order(Tb& tb, Driver& driver) {
                      format("record of job seq %u issued with %d of its LLR bursts "
                             "unanswered",
                             seq, state->outstanding[seq]));
-            for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
+            // an aborted job holds a prefix, which the driver checks
+            const int codewords = driver.abort_mode ? 0 : job.spec.two_cw ? 2 : 1;
+            for (int c = 0; c < codewords; ++c) {
               const uint32_t start = job.desc[ALY_DESC_LLR_BASE0 + c];
               const uint32_t size = llr_stream_bytes(job.spec, c);
               const uint32_t reached = state->next_byte.count(start)
@@ -142,10 +157,25 @@ void watch_write_order(Tb& tb, Driver& driver) {
       [&tb, state, stream_of](uint32_t beat, uint32_t strobe, uint64_t) {
         if (!strobe) return;
         uint32_t base = 0, bytes = 0;
-        const Job* job = stream_of(beat, &base, &bytes);
+        int codeword = 0;
+        const Job* job = stream_of(beat, &base, &bytes, &codeword);
         if (!job) return;
         const uint32_t first = beat + __builtin_ctz(strobe);
         const uint32_t last = beat + 31 - __builtin_clz(strobe);
+
+        // a symbol's beats may not resume once another symbol has come between
+        const uint32_t symbol = (first - base) / (bytes / job->spec.symbols);
+        Run& run = state->run[codeword];
+        if (!run.open || run.seq != job->seq || run.symbol != symbol) {
+          if (run.open) state->closed[codeword].insert({run.seq, run.symbol});
+          tb.check(!state->closed[codeword].count({job->seq, symbol}),
+                   format("codeword %d beat of job seq %u symbol %u written after another "
+                          "job's or symbol's beats came between its beats",
+                          codeword, job->seq, symbol));
+          run.open = true;
+          run.seq = job->seq;
+          run.symbol = symbol;
+        }
         uint32_t& next = state->next_byte.emplace(base, base).first->second;
         tb.check(first >= next,
                  format("job seq %u strobed LLR byte %u after byte %u of the same "
