@@ -653,81 +653,219 @@ void air_schedule(std::vector<uint64_t>& cycles, uint64_t symbol_start, uint64_t
 
 }  // namespace
 
-// A CP-OFDM symbol queued behind a DFT-spread symbol: its latency alone and
-// behind the DFT-spread symbol, and the difference.
+namespace {
+
+// Records of one-symbol jobs written at their air time, with credit given in
+// ring order for the records that have arrived. Credit is taken in job order,
+// so this is the only crediting in which the reader never requests a record
+// that is still on air.
+class RingPacer {
+ public:
+  explicit RingPacer(Tb& tb) : tb_(tb) {}
+
+  // Add jobs in ring order. The jobs must outlive the pacer.
+  void add_job(const Job& job, const std::vector<uint64_t>& cycles) {
+    for (size_t i = 0; i < job.paced_records.size(); ++i) {
+      const auto& record = job.paced_records[i];
+      beats_[record.first & ~31u].push_back(records_.size());
+      records_.push_back(Record{cycles[i], record.first, &record.second, false});
+    }
+  }
+
+  void install() {
+    order_.resize(records_.size());
+    for (size_t i = 0; i < order_.size(); ++i) order_[i] = i;
+    std::stable_sort(order_.begin(), order_.end(),
+                     [this](size_t a, size_t b) { return records_[a].cycle < records_[b].cycle; });
+    tb_.cycle_hooks.push_back([this] {
+      while (next_ < order_.size() && records_[order_[next_]].cycle <= tb_.cycle) {
+        Record& record = records_[order_[next_++]];
+        tb_.mem.write_bytes(record.address, *record.bytes);
+        record.arrived = true;
+      }
+    });
+    tb_.mem.read_beat_hooks.push_back([this](uint32_t beat, uint64_t) {
+      auto found = beats_.find(beat);
+      if (found == beats_.end()) return;
+      for (size_t index : found->second)
+        tb_.check(records_[index].arrived && index < credited_,
+                  format("RE beat 0x%08x read before its record %zu was %s", beat, index,
+                         records_[index].arrived ? "credited" : "on air"));
+    });
+  }
+
+  // credit arrived records, or consume records, or wait
+  void pump(Driver& driver) {
+    size_t due = 0;
+    while (credited_ + due < records_.size() && records_[credited_ + due].arrived) ++due;
+    if (due) {
+      credited_ += due;
+      tb_.axil.wr(ALY_REG_INPUT_CREDIT, (uint32_t)due);
+    } else if (driver.service() == 0) {
+      tb_.step((int)tb_.uniform(1, 8));
+    }
+  }
+
+ private:
+  struct Record {
+    uint64_t cycle;
+    uint32_t address;
+    const std::vector<uint8_t>* bytes;
+    bool arrived;
+  };
+  Tb& tb_;
+  std::vector<Record> records_;
+  std::vector<size_t> order_;
+  std::map<uint32_t, std::vector<size_t>> beats_;
+  size_t next_ = 0;
+  size_t credited_ = 0;
+};
+
+const uint64_t CP_LATENCY_BUDGET = 3000;
+
+}  // namespace
+
+// Target 2 in mixed traffic: a full-band NR CP-OFDM carrier (4 x 3,276,
+// 256-QAM) beside a DFT-spread carrier, LTE-A 4 x 1,200 at 64-QAM (seed bit
+// 1 clear) or NR 1 x 3,240 at 256-QAM (seed bit 1 set), both engines at
+// K = 8. An odd seed runs the CP-OFDM carrier at G = 12, an even seed at
+// G = 2. Seeds 0 to 3 put both carriers on air together for six NR symbol
+// periods, the DFT-spread one half an NR symbol later. Seeds 4 to 7 send one
+// DFT-spread symbol and then four CP-OFDM symbols, so the DFT-spread job's
+// input is complete when the CP-OFDM symbols arrive. Every symbol is one
+// paced job and the ring holds the jobs in the order in which their last RE
+// arrives. Every CP-OFDM symbol must have its last LLR acknowledged within
+// 3,000 cycles of its last RE's arrival, and every DFT-spread symbol within
+// 20,000.
 void test_dfts_mixed_traffic(Tb& tb) {
   start_dfts_test(tb);
-  tb.check(tb.build.layers == 4 && tb.build.engines == 2, "the large build is needed");
-  tb.mem.wait_percent = 10;
+  tb.check(tb.build.layers == 4 && tb.build.engines == 2 && tb.build.kbest_max == 16,
+           "the targets are stated for the large build only");
+  const bool nr = tb.options.seed & 2;
+  const bool wide = tb.options.seed & 1;
+  const bool overlap = tb.options.seed < 4;
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 10;
   tb.mem.read_latency_min = 10;
   tb.mem.read_latency_max = 40;
   Driver driver(tb, 0x08000000u);
   driver.start();
   tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ALL);
   Allocator allocator(0x10000000u);
-  Pacer pacer(tb);
-  pacer.install();
 
-  // an NR CP-OFDM symbol, once alone and once right after an LTE-A DFT-spread symbol
-  JobSpec cp;
-  cp.layers = 4;
-  cp.kbest = ALY_KBEST_8;
-  cp.gran = tb.options.seed % 2 ? ALY_GRAN_12 : ALY_GRAN_2;
-  cp.mod0 = cp.mod1 = ALY_MOD_256QAM;
-  cp.prb = 273;
-  cp.symbols = 1;
-  cp.paced = true;
-  JobSpec dfts = dfts_spec(tb, 4, LTE_PRB);
-  dfts.kbest = ALY_KBEST_8;
-  dfts.mod0 = dfts.mod1 = ALY_MOD_64QAM;
-  dfts.paced = true;
-  Content content = random_content(tb);
-  content.snr_db = 25.0;
+  // place the symbols of both carriers, relative to the start of the run
+  struct Symbol {
+    bool dfts;
+    int index;
+    uint64_t begin, end;
+  };
+  const int periods = overlap ? 6 : 4;
+  const uint64_t dfts_cycles = nr ? NR_SYMBOL_CYCLES : LTE_SYMBOL_CYCLES;
+  const uint64_t phase = overlap ? NR_SYMBOL_CYCLES / 2 : 0;
+  const uint64_t cp_start = overlap ? 0 : dfts_cycles;
+  std::vector<Symbol> symbols;
+  for (int k = 0; k < periods; ++k)
+    symbols.push_back(Symbol{false, k, cp_start + k * NR_SYMBOL_CYCLES,
+                             cp_start + (k + 1) * NR_SYMBOL_CYCLES});
+  const int dfts_symbols = overlap ? (int)(periods * NR_SYMBOL_CYCLES / dfts_cycles) : 1;
+  for (int k = 0; k < dfts_symbols; ++k)
+    symbols.push_back(Symbol{true, k, phase + k * dfts_cycles, phase + (k + 1) * dfts_cycles});
+  std::stable_sort(symbols.begin(), symbols.end(),
+                   [](const Symbol& a, const Symbol& b) { return a.end < b.end; });
+
+  // write one job per symbol, in ring order
   std::vector<Job> jobs;
-  cp.tag = 1;
-  jobs.push_back(write_job(tb, allocator, cp, content));
-  dfts.tag = 2;
-  jobs.push_back(write_job(tb, allocator, dfts, content));
-  cp.tag = 3;
-  jobs.push_back(write_job(tb, allocator, cp, content));
-
-  // air schedule: the lone CP-OFDM symbol, a gap, then the pair back to back
-  const uint64_t start = tb.cycle + 200;
-  const uint64_t lone_end = start + NR_SYMBOL_CYCLES;
-  const uint64_t dfts_start = lone_end + 40000;
-  const uint64_t dfts_end = dfts_start + LTE_SYMBOL_CYCLES;
-  const uint64_t cp_end = dfts_end + NR_SYMBOL_CYCLES;
-  std::vector<uint64_t> lone, spread, behind;
-  air_schedule(lone, start, NR_SYMBOL_CYCLES, subcarriers(cp));
-  air_schedule(spread, dfts_start, LTE_SYMBOL_CYCLES, subcarriers(dfts));
-  air_schedule(behind, dfts_end, NR_SYMBOL_CYCLES, subcarriers(cp));
-  pacer.add_job(jobs[0], lone);
-  pacer.add_job(jobs[1], spread);
-  pacer.add_job(jobs[2], behind);
-  std::vector<uint32_t> last;
-  for (const Job& job : jobs)
-    last.push_back(job.desc[ALY_DESC_LLR_BASE0] + llr_stream_bytes(job.spec, 0) - 1);
-  auto watch = watch_bytes(tb, last);
-  for (const Job& job : jobs) tb.note("job " + describe(job.spec));
-
-  driver.submit(jobs);
-  const uint64_t end = cp_end + 200000;
-  while (!driver.pending.empty()) {
-    if (tb.cycle > end) tb.fail("mixed traffic did not complete");
-    pacer.pump(driver);
+  jobs.reserve(symbols.size());
+  for (const Symbol& symbol : symbols) {
+    Content content = random_content(tb);
+    JobSpec spec;
+    if (symbol.dfts) {
+      spec = dfts_spec(tb, nr ? 1 : 4, nr ? NR_PRB : LTE_PRB);
+      spec.mod0 = spec.mod1 = nr ? ALY_MOD_256QAM : ALY_MOD_64QAM;
+      spec.gran = ALY_GRAN_12;
+      spec.seed = true;
+      content.snr_db = nr ? 28.0 : 20.0;
+    } else {
+      spec.layers = 4;
+      spec.gran = wide ? ALY_GRAN_12 : ALY_GRAN_2;
+      spec.mod0 = spec.mod1 = ALY_MOD_256QAM;
+      spec.prb = 273;
+      content.snr_db = 25.0;
+    }
+    spec.kbest = ALY_KBEST_8;
+    spec.symbols = 1;
+    spec.paced = true;
+    spec.tag = (uint16_t)((symbol.dfts ? 0xD000 : 0xC000) | symbol.index);
+    jobs.push_back(write_job(tb, allocator, spec, content));
   }
-  for (size_t i = 0; i < last.size(); ++i)
+  auto first_of = [&](bool dfts) {
+    return std::find_if(jobs.begin(), jobs.end(), [&](const Job& job) { return job.spec.dfts == dfts; });
+  };
+  tb.note(format("%zu jobs, %s: CP-OFDM %s; DFT-spread %s", jobs.size(),
+                 overlap ? "carriers on air together" : "CP-OFDM symbols after a DFT-spread symbol",
+                 describe(first_of(false)->spec).c_str(), describe(first_of(true)->spec).c_str()));
+
+  // schedule every record's air arrival
+  driver.submit(jobs);
+  const uint64_t start = tb.cycle + 200;
+  RingPacer pacer(tb);
+  std::vector<uint32_t> last;
+  std::vector<uint64_t> arrival;
+  for (size_t i = 0; i < jobs.size(); ++i) {
+    std::vector<uint64_t> cycles;
+    air_schedule(cycles, start + symbols[i].begin, symbols[i].end - symbols[i].begin,
+                 subcarriers(jobs[i].spec));
+    pacer.add_job(jobs[i], cycles);
+    arrival.push_back(cycles.back());
+    last.push_back(jobs[i].desc[ALY_DESC_LLR_BASE0] + llr_stream_bytes(jobs[i].spec, 0) - 1);
+  }
+  pacer.install();
+  auto watch = watch_bytes(tb, last);
+
+  // run until every record is checked, reporting each symbol as it ends
+  const uint64_t end = start + symbols.back().end + 300000;
+  size_t reported = 0;
+  while (!driver.pending.empty()) {
+    if (tb.cycle > end) tb.fail(format("mixed traffic did not complete, %zu jobs pending",
+                                       driver.pending.size()));
+    pacer.pump(driver);
+    while (reported < jobs.size() && watch->cycle[reported]) {
+      tb.note(format("%s symbol %d: last LLR acknowledged %lld cycles after its last RE",
+                     symbols[reported].dfts ? "DFT-spread" : "CP-OFDM", symbols[reported].index,
+                     (long long)watch->cycle[reported] - (long long)arrival[reported]));
+      ++reported;
+    }
+  }
+
+  // compare each symbol's latency with the bound of its mode
+  uint64_t worst[2] = {0, 0};
+  int worst_symbol[2] = {-1, -1};
+  for (size_t i = 0; i < jobs.size(); ++i) {
     tb.check(watch->cycle[i] != 0, format("no B response seen for the last LLR of job %zu", i));
-  const uint64_t alone = watch->cycle[0] - lone_end;
-  const uint64_t dfts_latency = watch->cycle[1] - dfts_end;
-  const uint64_t queued = watch->cycle[2] - cp_end;
-  printf("RESULT mixed traffic, NR CP-OFDM 4 x 3,276 G = %d behind LTE-A DFT-spread 4 x 1,200: "
-         "CP-OFDM latency %llu cycles alone, %llu behind the DFT-spread symbol, added %lld; "
-         "DFT-spread latency %llu; largest RE staging lag %llu beats\n",
-         gran_size(cp.gran), (unsigned long long)alone, (unsigned long long)queued,
-         (long long)queued - (long long)alone, (unsigned long long)dfts_latency,
-         (unsigned long long)pacer.max_lag);
+    const int mode = symbols[i].dfts ? 1 : 0;
+    const uint64_t latency = watch->cycle[i] - arrival[i];
+    if (latency >= worst[mode]) {
+      worst[mode] = latency;
+      worst_symbol[mode] = symbols[i].index;
+    }
+  }
+  const bool cp_met = worst[0] <= CP_LATENCY_BUDGET;
+  const bool dfts_met = worst[1] <= DFTS_LATENCY_BUDGET;
+  printf("RESULT target 2, mixed traffic, %s, CP-OFDM 4 x 3,276 G = %d, %s, %d%% wait states: "
+         "CP-OFDM worst %llu (symbol %d) against %llu (%s); DFT-spread worst %llu (symbol %d) "
+         "against %llu (%s)\n",
+         overlap ? "carriers together" : "after a DFT-spread symbol", wide ? 12 : 2,
+         nr ? "NR 1 x 3,240" : "LTE-A 4 x 1,200", tb.mem.wait_percent,
+         (unsigned long long)worst[0], worst_symbol[0], (unsigned long long)CP_LATENCY_BUDGET,
+         cp_met ? "met" : "MISSED", (unsigned long long)worst[1], worst_symbol[1],
+         (unsigned long long)DFTS_LATENCY_BUDGET, dfts_met ? "met" : "MISSED");
+  fflush(stdout);
   report(tb, driver);
+  ++tb.checks;
+  if (!cp_met || !dfts_met)
+    tb.fail(format("target 2 missed in mixed traffic: CP-OFDM worst %llu against %llu, "
+                   "DFT-spread worst %llu against %llu",
+                   (unsigned long long)worst[0], (unsigned long long)CP_LATENCY_BUDGET,
+                   (unsigned long long)worst[1], (unsigned long long)DFTS_LATENCY_BUDGET));
 }
 
 // Target 2 in DFT-spread mode: one paced subframe (LTE-A 4 x 1,200, even
