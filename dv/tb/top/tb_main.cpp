@@ -81,6 +81,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"dfts_perf_target2", tb::test_dfts_perf_target2},
       {"dfts_abort_busy", tb::test_dfts_abort_busy},
       {"dfts_reset_quiesce", tb::test_dfts_reset_quiesce},
+      {"job_mixed_random", tb::test_job_mixed_random},
   };
   return table;
 }

@@ -100,6 +100,8 @@ void test_dfts_perf_target2(Tb& tb);
 void test_dfts_abort_busy(Tb& tb);
 void test_dfts_reset_quiesce(Tb& tb);
 
+void test_job_mixed_random(Tb& tb);
+
 }  // namespace tb
 
 #endif
