@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed against the requirements before design work began, by
 reviewers who had no part in it and who worked concrete cases through it.
-A second reading of the plan added cases C1 to C3. Each finding below has
+A second reading of the plan added cases C1 to C3. The change that lets
+CP-OFDM and DFT-spread jobs take turns at the merges was reviewed the same
+way before its RTL was written, which added R18 to R22. Each finding below has
 its failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. A finding whose covering test does
 not exist yet says so, and it is also listed in ``known_issues.rst``.
@@ -95,8 +97,8 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
    * - R16
      - In mixed traffic an NR CP-OFDM symbol behind an LTE-A DFT-spread symbol waits about 8,700 cycles at aly_qr and misses 3,000.
      - medium
-     - None in this release, because overtaking needs out-of-order completion in four units. The specification states the added wait.
-     - dfts_mixed_traffic measures the wait: a CP-OFDM symbol behind an LTE-A 4 × 1,200 DFT-spread symbol waits 7,308 more cycles at G = 2 and 5,509 at G = 12. ``microarchitecture.rst`` states these figures, and ``known_issues.rst`` lists the miss
+     - The merges in front of aly_qr and aly_lin choose by readiness, one symbol or marker at a time, led by the re merge, with a CP-OFDM job held only while an older DFT-spread job is still in aly_mmse. aly_wr keeps each job's write state and issues records in job order (``microarchitecture.rst``, Mixed traffic).
+     - dfts_mixed_traffic, which fails when the CP-OFDM symbol's last LLR comes more than 3,000 cycles after its last RE; the bound checkers of aly_mix_lead, aly_mix_follow and aly_wr in every simulation
    * - C1
      - Nothing tells aly_rd which REs the estimator has written. A real SRAM answers at once, so a job started at the slot's start reads the previous slot's data and completes without error.
      - high
@@ -117,3 +119,28 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - high
      - Per-vector rows, parent paths and lists are kept in RAM wrappers, and parents are selected in place. An engine now holds 132,749 flop bits and 440,192 RAM bits, counted by the Yosys command in ``units/aly_kb.rst``.
      - kb unit tests (bit-exact lists, kb_throughput 2, 4 and 8 cycles per vector), perf_target1_k8 and perf_target1_k16
+   * - R18
+     - Two carriers on air at once. Reads and input credit are in job order, so with one job per symbol in the order the symbols end, a symbol that ends later cannot be credited before every record of the job ahead of it. An NR 1 × 3,240 DFT-spread symbol queued behind a CP-OFDM symbol is then read in one burst of about 3,500 beats after its end, and a CP-OFDM symbol that ends after a DFT-spread symbol waits at the reader for that job's records.
+     - high
+     - None in this change. A fix needs a credit register and an RE cursor per mode in aly_rd. ``interface.rst`` (Jobs in flight together) states the limit, and ``known_issues.rst`` lists it.
+     - not covered: no test runs two carriers whose symbols overlap in time
+   * - R19
+     - A ready LTE-A DFT-spread symbol that arrives just after a full-band CP-OFDM symbol's first RE passed the leader waits for that whole CP-OFDM segment, about 11,893 cycles at air rate, which gives 8,797 + 11,893 = 20,690 cycles against 20,000.
+     - high
+     - None. The wait is bounded by one CP-OFDM segment, stated in ``microarchitecture.rst`` and asserted by ``a_b_wait_bound``. Ending a segment at a channel group would need a result queue per job in aly_qr, because aly_qr takes channel groups ahead of their REs. ``known_issues.rst`` lists the miss.
+     - ``a_b_wait_bound`` in every large-build simulation; dfts_mixed_traffic reports the DFT-spread symbol's latency
+   * - R20
+     - The budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier counted engine cycles only. At G = 2 aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and the read port 1.12 beats per cycle.
+     - high
+     - The budget in ``microarchitecture.rst`` now uses aly_qr's rate per G and gives the load of each combination. NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2 is beyond the block and is listed in ``known_issues.rst``.
+     - not covered by a test; the load figures are computed from the measured qr_throughput and idft_cycles rates
+   * - R21
+     - The clear rule, worded as "DFT-spread contexts whose eq marker is still in aly_mmse", omits a DFT-spread job that has started but is still being read. A CP-OFDM job started then is clear at once, and its lin items wait in aly_mmse behind the DFT-spread job while the merges sit in its segment: deadlock.
+     - medium
+     - The rule counts every DFT-spread job started before, reading or not, until its eq marker leaves aly_mmse, which is what aly_mix_lead records from the job start. Its checker asserts the rule against its own record of start order (``a_a_clear``).
+     - ``a_a_clear`` in every large-build simulation; dfts_mixed_traffic and the random mixed-traffic tests
+   * - R22
+     - The interface advised one job per symbol to get a symbol's record early, but a one-symbol CP-OFDM job behind a one-symbol DFT-spread job still holds its record until the DFT-spread record is issued.
+     - low
+     - The advice is removed. ``interface.rst`` states that a record waits at most until every older job's record has been issued.
+     - ``a_record_order`` in every simulation, and the record order checks of the top-level tests

@@ -664,9 +664,17 @@ never leave job order. The records, COMP_WR, the slot reservation by
 (JOB_SEQ − COMP_RD) and the interrupts therefore behave exactly as with
 jobs that run one after another, and software written for that case needs
 no change. Only the time between a job's last LLR write and its record can
-grow, by as much as the older jobs still need. No target bounds that time,
-because target 2 is measured on the LLR writes. If you need a symbol's LLRs
-before its job's record, poll the LLR buffer or use one job per symbol.
+grow, up to the time at which every older job's record has been issued.
+No target bounds that time, because target 2 is measured on the LLR writes.
+
+Reads and input credit stay in job order, so a job is read only after every
+older job's records have been requested. A CP-OFDM job overtakes a
+DFT-spread job in detection once the DFT-spread job's input is complete,
+which is the case when you queue one job per symbol in the order the
+symbols end and credit each job's records as they arrive. Two carriers
+whose symbols overlap in time then still wait for each other at the reader:
+the records of a symbol that ends later cannot be credited before every
+record of the job queued ahead of it. ``known_issues.rst`` lists this limit.
 
 An abort with two jobs interleaved acts on each of them as described under
 Abort. Each job completes ABORTED, or normally if all of its input had been

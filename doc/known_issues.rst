@@ -28,8 +28,12 @@ Targets
 
    * - target
      - state
-   * - 2, CP-OFDM symbol queued behind a DFT-spread symbol
-     - Missed in mixed traffic, as design-review finding R16 states. A CP-OFDM symbol that follows an LTE-A 4 × 1,200 DFT-spread symbol waits 7,308 cycles longer at G = 2 and 5,509 at G = 12 (``dfts_mixed_traffic``), against the 3,000-cycle bound. Target 2 is met in each mode alone. Overtaking would need out-of-order completion in four units.
+   * - 2, two carriers on air at the same time
+     - Reads and input credit are in job order (design-review finding R18). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. No test runs this case.
+   * - 2, DFT-spread symbol beside a CP-OFDM carrier
+     - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R19). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
+   * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
+     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R20), so the CP-OFDM backlog grows every symbol and target 2 is missed. Not tested.
    * - make synth timing at 333 MHz
      - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist, so the glue of ``aly_top`` and the dispatcher and collector of ``aly_kb_array`` are not synthesized, and paths between units are timed only against the SDC's port delays of 600 ps. Every other unit that finished meets the clock, among them the large build's ``aly_mmse`` (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing

@@ -252,8 +252,10 @@ waits for the DFT-spread path. The ginv marker is not waited for, because
 ``aly_mmse`` keeps ginv items in their own output FIFO, which CP-OFDM items
 never use. The leader keeps the clear state per context. When ``aly_rd``
 takes a job start, the leader records for that context the DFT-spread
-contexts whose eq marker is still in ``aly_mmse``, and it removes each one
-as its eq marker leaves. At air rate a CP-OFDM job that starts right after a
+contexts that started before it and whose eq marker has not yet left
+``aly_mmse``, reading or not, and it removes each one as its eq marker
+leaves. The checker asserts the rule against its own record of start
+order. At air rate a CP-OFDM job that starts right after a
 DFT-spread job is clear once the DFT-spread job's last RE has been
 equalized, which is the latency of ``aly_mmse``.
 
@@ -316,19 +318,50 @@ Wait bounds
 
 Rule 4 can add the segments of one aborted job to either bound. The checker
 of ``aly_mix_lead`` asserts both bounds outside that case. A segment is
-never interrupted. A DFT-spread symbol therefore waits for at most one
-CP-OFDM symbol, the one in progress or one chosen in the same cycle, and at
-air rate a CP-OFDM segment ends when its last RE has arrived and passed
-``aly_qr``. A CP-OFDM symbol
-waits at most for one DFT-spread symbol to pass ``aly_qr`` and the engines.
-That is 2 cycles per sample for a 4-layer K-best symbol at K = 8 on two
-engines (2,400 cycles for 1,200 samples) and one cycle per sample for a
-linear symbol (3,240 cycles for NR 1 × 3,240). The wait falls before the
-CP-OFDM symbol's first RE passes the leader, never after its last RE has
-arrived, so at air rate it delays the symbol's last LLR only when the
-engines cannot work off the backlog before that RE arrives. At full NR load
-(4 × 3,276, 11,893 cycles per symbol at 30 kHz) a symbol needs 6,552 engine
-cycles, which leaves room for either DFT-spread symbol.
+never interrupted, and at air rate a CP-OFDM segment lasts until its last
+RE has arrived and passed ``aly_qr``. A ready DFT-spread symbol therefore
+waits for at most one CP-OFDM symbol, which is up to the air time of that
+symbol (11,893 cycles at 30 kHz) when it was chosen just before. A clear
+CP-OFDM symbol waits for at most one DFT-spread symbol to pass ``aly_qr``:
+2 cycles per sample for a K-best symbol (2,400 cycles for LTE-A 4 × 1,200)
+and one cycle per sample for a linear symbol (3,240 cycles for NR
+1 × 3,240). This wait falls before the CP-OFDM symbol's first RE passes the
+leader, so at air rate it delays the symbol's last LLR only by the part of
+the backlog that ``aly_qr`` and the engines have not worked off when that RE
+arrives. ``aly_qr`` sets the CP-OFDM rate, max(2G + 1, 6) cycles per group
+(3.0 cycles per RE at G = 2, 2.08 at G = 12).
+
+.. list-table::
+   :header-rows: 1
+
+   * - beside a full-band NR CP-OFDM carrier (4 × 3,276, 11,893 cycles per symbol)
+     - ``aly_qr`` load per LTE-A symbol time (23,786 cycles)
+     - CP-OFDM backlog left at the symbol's last RE
+   * - LTE-A 4 × 1,200, G = 2
+     - 2 · 9,828 + 2,400 = 22,056 cycles (93 %)
+     - at most 2,400 − 2,065 = 335 cycles
+   * - LTE-A 4 × 1,200, G = 12
+     - 2 · 6,825 + 2,400 = 16,050 cycles (67 %)
+     - none
+   * - NR 1 × 3,240 linear, G = 2
+     - 9,828 + 3,240 = 13,068 cycles per NR symbol (110 %)
+     - grows by about 1,175 cycles every symbol
+
+The last case is beyond the rate of ``aly_qr`` and also beyond the read
+port (about 1.12 beats per cycle), so target 2 is not met for it. It is
+listed in ``known_issues.rst``, as is the DFT-spread wait of one CP-OFDM
+symbol, which can take an LTE-A symbol to about 8,800 + 11,893 cycles,
+past the 20,000 cycles that target 2 gives the DFT-spread mode alone.
+Ending a CP-OFDM segment at a channel group would shorten that wait, but
+``aly_qr`` takes channel groups ahead of their REs into one result queue,
+so the merges cannot stop between groups without a result queue per job in
+``aly_qr``.
+
+Two carriers on air at the same time meet a further limit in ``aly_rd``,
+which reads jobs and takes input credit in job order
+(``interface.rst``, Jobs in flight together). The merges let a CP-OFDM job
+overtake a DFT-spread job whose input is complete, which is the case that
+``dfts_mixed_traffic`` measures.
 
 Each decision takes one cycle. ``aly_qr`` receives the channel groups of a
 segment only after the decision, so the first RE of every segment also
