@@ -299,7 +299,13 @@ channel marker inside a symbol segment when the job's channel items stop
 there, and notes this per context. Rule 4 then keeps the leader on the same
 source until the job's RE marker has passed, and until then that source can
 only offer items of the same job. Rule 4 also keeps it there after a
-segment that ended without ``symbol_last``. ``aly_qr``, ``aly_lin``, the
+segment that ended without ``symbol_last``. On the DFT-spread side an abort
+leaves the channel groups of symbols that ``aly_idft`` dropped in the
+channel FIFO of ``aly_white``. The chan follower passes them only with the
+job's marker entry, which follows the job's sample marker, and that marker
+leaves ``aly_white`` only after its group marker has entered the same FIFO.
+The FIFO therefore holds the groups of both solver slots and the marker
+(``units/aly_white.rst``). ``aly_qr``, ``aly_lin``, the
 dispatcher, ``aly_llr`` and ``aly_wr`` therefore never see another job
 between the last item of a cut symbol and the marker of its job.
 

@@ -207,7 +207,14 @@ Rates and latency
    * - output FIFO depth, ``white_qr_re`` and ``white_lin``
      - 32 each
    * - channel FIFO depth
-     - 4
+     - 9
+
+The channel FIFO holds the groups of both slots and a marker (2L + 1 at
+L = 4). After an abort, the groups of symbols that ``aly_idft`` dropped stay
+in it until the merge in front of ``aly_qr`` takes the job's marker entry,
+which it does only after the sample marker has passed. The sample marker
+needs the group marker, and the group marker needs room in this FIFO, so a
+shallower FIFO would deadlock (``microarchitecture.rst``, Mixed traffic).
 
 A sample is accepted only when both sample FIFOs have room for every
 sample in flight in the seven apply stages. The two sample FIFOs are

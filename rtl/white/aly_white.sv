@@ -33,7 +33,10 @@ module aly_white
   localparam int unsigned INFLIGHT_W = $clog2(STAGES + 1);
   localparam int unsigned OUT_DEPTH = 32;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned CHAN_DEPTH = 4;
+  // Hold both slots' channel groups and the marker. After an abort the
+  // groups of symbols that aly_idft dropped stay here until the job's marker
+  // entry at the merge, and that entry needs the group marker to get in.
+  localparam int unsigned CHAN_DEPTH = 2 * LAYERS_MAX + 1;
   localparam int unsigned CHAN_COUNT_W = $clog2(CHAN_DEPTH + 1);
   localparam int unsigned SLOT_COUNT_W = 2;
 
