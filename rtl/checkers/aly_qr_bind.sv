@@ -24,6 +24,7 @@ bind aly_qr aly_qr_checker #(
     .head_marker     (head.triangle.hdr.marker),
     .head_release    (head_release),
     .head_discard    (u_rotate.discard),
+    .head_closing    (u_rotate.release_pending_q),
     .re_drop         (u_rotate.drop),
     .step_valid      (step_valid),
     .step_first      (step_first),

@@ -29,6 +29,7 @@ module aly_qr_checker
     input logic                      head_marker,
     input logic                      head_release,
     input logic                      head_discard,
+    input logic                      head_closing,
     input logic                      re_drop,
     input logic       [NUM_LAYERS:0] step_valid,
     input logic       [NUM_LAYERS:0] step_first,
@@ -137,9 +138,12 @@ module aly_qr_checker
   assign re_job = cfg_all_job[rd_qr_re_item.hdr.ctx];
   assign re_qr  = job_needs_qr(re_job);
 
+  // Jobs of different modes take turns at symbol ends, so an RE of the next
+  // job can wait while the last group of the previous one is released.
   a_head_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_qr_re_valid && re_qr && head_valid |-> head_ctx == rd_qr_re_item.hdr.ctx)
+      rd_qr_re_valid && re_qr && head_valid && !head_closing |->
+      head_ctx == rd_qr_re_item.hdr.ctx)
   else $error("aly_qr: head of the result queue belongs to another job");
 
   // a job that ends normally consumes every group before its marker
