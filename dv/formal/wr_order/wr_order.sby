@@ -8,9 +8,9 @@ cover
 writes: mode bmc
 writes: depth 11
 complete: mode bmc
-complete: depth 18
+complete: depth 20
 cover: mode cover
-cover: depth 18
+cover: depth 20
 
 [engines]
 smtbmc yices
