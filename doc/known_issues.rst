@@ -83,7 +83,7 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - bounded write-order proof
-     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. Longer streams and a full beat buffer are left to simulation. The new write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
+     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 19 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. A job switch step and the registered record choice put the earliest done pulse at step 18 and the earliest idle unit at step 19, so within depth 19 the completion task checks the done pulse but not the idle unit, and step 19 did not finish in 10 minutes. Longer streams and a full beat buffer are left to simulation. The new write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
    * - top-two tree proof size
      - ``dv/formal/kb_merge`` proves the tree result for 4 parents with the tree loaded every cycle. Held results and 8 or more parents did not finish in 5 minutes. That a level keeps the K smallest over its turns is argued in ``verification.rst``, not proved.
    * - seed rule proof

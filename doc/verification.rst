@@ -3769,15 +3769,15 @@ Proofs in CI
      - ``wr_order``, ``complete``
      - as above
      - smtbmc yices
-     - depth 18
-     - 286 s
+     - depth 19
+     - not timed at this depth
      - ``a_stream_complete``
    * - the checks above are reached within the depth
      - ``wr_order``, ``cover``
      - as above
      - smtbmc yices
-     - depth 18
-     - 127 s
+     - depth 20
+     - 381 s, run alone
      -
    * - the tree result is the two smallest keys (distance, parent rank, child rank) of the leaves it was given
      - ``kb_merge``

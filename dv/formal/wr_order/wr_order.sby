@@ -8,7 +8,7 @@ cover
 writes: mode bmc
 writes: depth 11
 complete: mode bmc
-complete: depth 20
+complete: depth 19
 cover: mode cover
 cover: depth 20
 
