@@ -377,7 +377,43 @@ The top-level test ``dfts_mixed_traffic`` runs an NR CP-OFDM symbol (4
 layers, 273 PRBs, 256-QAM, K = 8, both engines) that arrives at air rate
 right after an LTE-A DFT-spread symbol (4 layers × 1,200 subcarriers,
 64-QAM) and fails when the CP-OFDM symbol's last LLR is acknowledged more
-than 3,000 cycles after its last RE arrived.
+than 3,000 cycles after its last RE arrived. Seeds 4 to 7 queue one
+DFT-spread symbol and then four CP-OFDM symbols, one job per symbol, at air
+rate with 10 % memory wait states. Latency is counted from a symbol's last
+RE to the write response of its last LLR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - DFT-spread symbol
+     - G
+     - CP-OFDM worst
+     - DFT-spread
+   * - 4
+     - LTE-A 4 × 1,200
+     - 2
+     - 2,018
+     - 14,739
+   * - 5
+     - LTE-A 4 × 1,200
+     - 12
+     - 368
+     - 14,739
+   * - 6
+     - NR 1 × 3,240
+     - 2
+     - 2,976
+     - 15,499
+   * - 7
+     - NR 1 × 3,240
+     - 12
+     - 1,080
+     - 15,501
+
+All figures are cycles. The worst CP-OFDM symbol is the one that the
+DFT-spread symbol was placed in front of. Seeds 0 to 3 run the two
+carriers on air together, which the reader limit above affects.
 
 Clock gating
 ------------
