@@ -413,7 +413,7 @@ RE to the write response of its last LLR.
 
 All figures are cycles. The worst CP-OFDM symbol is the one that the
 DFT-spread symbol was placed in front of. Seeds 0 to 3 run the two
-carriers on air together, which the reader limit above affects.
+carriers on air together and fail on the reader limit above.
 
 Clock gating
 ------------
