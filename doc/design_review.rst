@@ -123,7 +123,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - Two carriers on air at once. Reads and input credit are in job order, so with one job per symbol in the order the symbols end, a symbol that ends later cannot be credited before every record of the job ahead of it. An NR 1 × 3,240 DFT-spread symbol queued behind a CP-OFDM symbol is then read in one burst of about 3,500 beats after its end, and a CP-OFDM symbol that ends after a DFT-spread symbol waits at the reader for that job's records.
      - high
      - None in this change. A fix needs a credit register and an RE cursor per mode in aly_rd. ``interface.rst`` (Jobs in flight together) states the limit, and ``known_issues.rst`` lists it.
-     - not covered: no test runs two carriers whose symbols overlap in time
+     - dfts_mixed_traffic seeds 0 to 3, which fail and are listed in ``known_issues.rst``
    * - R19
      - A ready LTE-A DFT-spread symbol that arrives just after a full-band CP-OFDM symbol's first RE passed the leader waits for that whole CP-OFDM segment, about 11,893 cycles at air rate, which gives 8,797 + 11,893 = 20,690 cycles against 20,000.
      - high

@@ -29,7 +29,7 @@ Targets
    * - target
      - state
    * - 2, two carriers on air at the same time
-     - Reads and input credit are in job order (design-review finding R18). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. No test runs this case.
+     - Reads and input credit are in job order (design-review finding R18). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail: CP-OFDM worst 10,138 and 3,497 cycles beside LTE-A 4 × 1,200 (G = 2 and 12), 42,030 and 32,936 beside NR 1 × 3,240, with DFT-spread worst 16,913, 11,937, 54,947 and 45,874.
    * - 2, DFT-spread symbol beside a CP-OFDM carrier
      - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R19). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
    * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
@@ -47,6 +47,10 @@ Failing tests
 
    * - test
      - reason
+   * - ``dfts_mixed_traffic`` seeds 0 to 3
+     - Two carriers on air together, which the reader in job order cannot serve (see Targets).
+   * - top-level suites on the last commit
+     - The small suite passed in full (102 runs). Of the large suite only the mixed-traffic, abort and performance runs were repeated on the last build (20 runs, 16 passed, the 4 above failed). The other large runs were not repeated after the merges changed.
    * - ``make coverage``, lines
      - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met). The shortfall is mostly in ``aly_mmse`` (77.9%) and ``aly_white`` (88.6%), whose new submodules hold combinational blocks that loop over constant operation tables. Verilator 5.052 unrolls such a block and counts its lines once, at time 0, before the testbench clears the counts at reset, so a block that runs on every cycle reads as never run. A one-module example built with ``--coverage-line`` showed the same: its looping ``always_comb`` block read 0 after seven clocked updates, while a block without the loop read 7. The blocks are not excluded, because each would need its own reason checked line by line.
 
