@@ -28,8 +28,12 @@ Targets
 
    * - target
      - state
-   * - 2, CP-OFDM symbol queued behind a DFT-spread symbol
-     - Missed in mixed traffic, as design-review finding R16 states. A CP-OFDM symbol that follows an LTE-A 4 × 1,200 DFT-spread symbol waits 7,308 cycles longer at G = 2 and 5,509 at G = 12 (``dfts_mixed_traffic``), against the 3,000-cycle bound. Target 2 is met in each mode alone. Overtaking would need out-of-order completion in four units.
+   * - 2, two carriers on air at the same time
+     - Reads and input credit are in job order (design-review finding R19). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail: CP-OFDM worst 10,138 and 3,497 cycles beside LTE-A 4 × 1,200 (G = 2 and 12), 42,030 and 32,936 beside NR 1 × 3,240, with DFT-spread worst 16,913, 11,937, 54,947 and 45,874.
+   * - 2, DFT-spread symbol beside a CP-OFDM carrier
+     - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R20). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
+   * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
+     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R21), so the CP-OFDM backlog grows every symbol and target 2 is missed. Not tested.
    * - make synth timing at 333 MHz
      - Not shown to be met by the K-best engine of the large build. ``aly_kb`` synthesized alone had a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lay on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counted a store freed early by a list launched in the same cycle, and a launch waited for the next level's report. The RTL has since been changed so that the report uses registered state only and each level runs one phase ahead of the level above (``units/aly_kb.rst``). A Yosys cone check shows that no level's launch depends combinationally on another level's, but the engine has not been synthesized again to the end, so its slack is not known. The small build's engine (four levels) met the clock with +1,249 ps before the change. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
@@ -46,6 +50,10 @@ Failing tests
 
    * - test
      - reason
+   * - ``dfts_mixed_traffic`` seeds 0 to 3
+     - Two carriers on air together, which the reader in job order cannot serve (see Targets).
+   * - top-level suites on the last commit
+     - The small suite passed in full (102 runs). Of the large suite only the mixed-traffic, abort and performance runs were repeated on the last build (20 runs, 16 passed, the 4 above failed). The other large runs were not repeated after the merges changed.
    * - ``make coverage``, lines
      - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met), measured before the coverage builds kept ``always_comb`` blocks whole. Verilator 5.052 had split the blocks of the ``aly_mmse_step`` submodules and the ``aly_white`` solver, which loop over constant tables, so their line counters ran only at time 0, before the counts are cleared at reset. The coverage builds now use ``-fno-split`` (``verification.rst``, Code coverage), but ``make coverage`` has not yet been run on a complete ``make test`` with it.
 
@@ -88,7 +96,7 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - bounded write-order proof
-     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 18 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. An unbounded proof was tried with abc pdr on a harness that counts, for one context, the bytes of each codeword stream as they enter and as they are strobed, notes every burst by its address and checks that each beat starts where its stream left off and that the job's record follows its marker, its last byte and the response of its last LLR write. It decided none of its assertions within 600 s, neither at full address width nor with every base limited to the low 13 address bits. With the data channel left out, the record checks were still undecided when the run was stopped after 8 minutes. k-induction would need invariants that tie every beat in the beat buffers and every burst in the burst FIFOs to its stream position, and these have not been written, so ``aly_wr_checker`` has no new strengthening assertions. Longer streams and a full beat buffer are left to simulation. No assertion or proof checks that a job's record is issued only after the responses of all its LLR writes. The write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
+     - ``dv/formal/wr_order`` proves the write order of ``aly_wr`` to depth 11 for each write and depth 19 for completion, not without bound, because step 12 of the per-write checks did not finish in 5 minutes. A job switch step and the registered record choice put the earliest done pulse at step 18 and the earliest idle unit at step 19, so within depth 19 the completion task checks the done pulse but not the idle unit. An unbounded proof was tried with abc pdr on a harness that counts, for one context, the bytes of each codeword stream as they enter and as they are strobed, notes every burst by its address and checks that each beat starts where its stream left off and that the job's record follows its marker, its last byte and the response of its last LLR write. It decided none of its assertions within 600 s, neither at full address width nor with every base limited to the low 13 address bits. With the data channel left out, the record checks were still undecided when the run was stopped after 8 minutes. k-induction would need invariants that tie every beat in the beat buffers and every burst in the burst FIFOs to its stream position, and these have not been written, so ``aly_wr_checker`` has no new strengthening assertions. Longer streams and a full beat buffer are left to simulation. No assertion or proof checks that a job's record is issued only after the responses of all its LLR writes. The write-order assertions of ``aly_wr_checker`` have not been seen to fire, because on the strobe fault tried the testbench's duplicate-write check stopped the run first.
    * - K-best level proof not closed
      - ``dv/formal/kb_level`` is meant to prove that every vector on level 1 keeps exactly its K smallest children, with 2 parents, K = 4 and 2 or 4 points. Its base case holds to depth 4, but k-induction still fails on its own strengthening lemmas, and its cover task did not reach the vector's last turn within 10 minutes, so it runs outside CI. It also leaves out the early reservation, because a free upstream can send parents sooner than the real upstream level, and it assumes that each parent's children come in non-decreasing distance. That a level keeps the K smallest therefore rests on ``a_merge_top_two``, ``a_merge_leaves``, ``a_vector_order`` and ``a_vector_count`` in simulation and on the model comparison. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
    * - seed rule proof

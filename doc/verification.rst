@@ -3807,15 +3807,15 @@ Proofs in CI
      - ``wr_order``, ``complete``
      - as above
      - smtbmc yices
-     - depth 18
-     - 286 s
+     - depth 19
+     - not timed at this depth
      - ``a_stream_complete``
    * - the checks above are reached within the depth
      - ``wr_order``, ``cover``
      - as above
      - smtbmc yices
-     - depth 18
-     - 127 s
+     - depth 20
+     - 381 s, run alone
      -
    * - the tree result is the two smallest keys (distance, parent rank, child rank) of the leaves it was given
      - ``kb_merge``
@@ -3865,8 +3865,9 @@ successor, and it follows the W beats through those notes.
 
 The environment is assumed to behave as follows:
 
-* it holds a refused input item unchanged, keeps one context per job and
-  uses the tracked context for one job only;
+* it holds a refused input item unchanged, changes the context only after
+  an item with ``symbol_last`` or a marker, and uses the tracked context for
+  one job only;
 * the context table, COMP_BASE and the tracked byte stay fixed, every
   LLR base is 32-byte aligned, a two-codeword job has at least two layers,
   and the tracked job's streams lie in address ranges that no other write
