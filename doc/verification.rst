@@ -178,11 +178,17 @@ the memory model has not given, and that every rise of ``irq_done`` follows
 a new record B response.
 
 Two watchers are used by the tests of ``tb_spec_tests.cpp`` that run valid
-jobs. The write-order watcher fails a run if an LLR stream is strobed out of
-stream order, if an LLR burst of a job is issued after one of a later job,
-if a record is written anywhere but the next slot, or if a record's AW is
-issued before every byte of its job's streams has been strobed and every
-one of its LLR bursts has had its B response. The read-order watcher fails
+jobs, and the write-order watcher also by ``job_mixed_random``. The
+write-order watcher fails a run if an LLR stream is strobed out of stream
+order, if an LLR burst of a job is issued after one of a later job of the
+same mode, if a W beat of one symbol of a job follows a beat of another job
+or symbol of the same codeword index that came after the symbol's earlier
+beats, if a record is written anywhere but the next slot, or if a record's
+AW is issued before every one of its job's LLR bursts has had its B
+response and, outside an abort, before every byte of its job's streams has
+been strobed. The symbol of a beat is that of its first strobed byte, so
+the second write of a beat that a symbol ends in part-way belongs to the
+next symbol. The read-order watcher fails
 a run if a job reads its RE records, or its headers and channel blocks, out
 of symbol order, or reads a symbol's channel block before its header. A
 channel block reused through CH_STRIDE 0 must only follow the first header.
@@ -1665,6 +1671,19 @@ covers.
      - 30 jobs with ENGINE_MODE, GATE_EN and PM_IDLE changed at random
        while they run, PM_CTRL read back, every gate open with GATE_EN clear
      - R12
+   * - ``job_mixed_random``
+     - six rounds of 5 to 10 random jobs, in the large build each round led
+       by a DFT-spread job of 2 or 3 symbols with CP-OFDM and further
+       DFT-spread jobs behind it, and in both builds INVALID jobs (15%)
+       between them, K, modulation and ENGINE_MODE changing from job to job
+       and round to round, and an abort in every third round once LLRs are
+       being written. W stalls of 20% to 40%, B latencies up to 100 cycles
+       and, on some seeds, AWREADY only with WVALID hold the write port
+       back. Every record and LLR byte is checked against the model and the
+       write channels with the write-order watcher. In the large build at
+       least one CP-OFDM LLR burst must be issued while an older DFT-spread
+       job still has LLR bytes to write
+     - R16
    * - ``job_abort_busy``
      - abort once long K-best jobs write LLRs, half of the aborts just after
        ENGINE_MODE 1 is written, then the checks of ``job_abort``
@@ -1885,13 +1904,23 @@ job's content, so one job can be written again at another scale.
      - 1 2
      - R10
    * - ``dfts_mixed_traffic``
-     - an NR CP-OFDM symbol (4 × 3,276, 256-QAM, G = 2 or 12 by seed) paced
-       at air rate, once alone and once directly behind an LTE-A DFT-spread
-       symbol (4 × 1,200, 64-QAM); prints both latencies and their
-       difference, the wait that R16 describes, and fails only on a
-       mismatch
-     - 0 1
-     - R16
+     - target 2 in mixed traffic: a full-band NR CP-OFDM carrier (4 ×
+       3,276, 256-QAM, G = 2 on even seeds, G = 12 on odd seeds) beside an
+       LTE-A DFT-spread carrier (4 × 1,200, 64-QAM, seeds 0, 1, 4, 5) or an
+       NR one (1 × 3,240, 256-QAM, seeds 2, 3, 6, 7), both engines at K = 8,
+       10% wait states. Seeds 0 to 3 put both carriers on air together for
+       six NR symbol periods, the DFT-spread one starting half an NR symbol
+       later. Seeds 4 to 7 send one DFT-spread symbol and then four CP-OFDM
+       symbols at air rate, so the DFT-spread input is complete before the
+       CP-OFDM symbols arrive. Every symbol is one paced job, the ring holds
+       the jobs in the order in which their last RE arrives, and records are
+       credited in ring order once they have arrived, so that no RE beat is
+       read before its record is on air. Fails if any CP-OFDM symbol's last
+       LLR byte is acknowledged more than 3,000 cycles, or any DFT-spread
+       symbol's more than 20,000 cycles, after the air arrival of its last
+       RE
+     - 0 to 7
+     - R16, R18, R19
    * - ``dfts_perf_target2``
      - target 2 in DFT-spread mode: one paced LTE-A subframe of 4 × 1,200
        at 64-QAM (even seed) or one NR slot of 1 × 3,240 at 256-QAM (odd
@@ -1924,7 +1953,8 @@ job's content, so one job can be written again at another scale.
      - 1 2
      - R10
 
-Every seed listed above passes on the large build. The figures below were
+Every seed listed above passes on the large build, except those of
+``dfts_mixed_traffic``, which are known failures. The figures below were
 measured with ``dv/tb/top/run_tests.sh large dfts_perf_target2``,
 ``dv/tb/top/run_tests.sh large perf_target2_dfts`` and
 ``dv/tb/top/run_tests.sh large dfts_mixed_traffic``, all at 10% wait states.
@@ -1955,10 +1985,60 @@ response of its last LLR byte.
      - 9,145
      - 20,000
 
-In ``dfts_mixed_traffic`` the 4-layer NR CP-OFDM symbol takes 349 cycles
-alone and 7,657 directly behind the LTE-A DFT-spread symbol at G = 2 (seed
-0), 7,308 more. At G = 12 (seed 1) it takes 345 and 5,854, 5,509 more. The
-DFT-spread symbol itself takes 8,797 and 8,830 cycles.
+``dfts_mixed_traffic`` fails on every seed. The table gives the worst
+latency of each mode, in cycles, measured with the job-ordered merges that
+this tree holds. Every LLR byte and record matched the model in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - traffic
+     - CP-OFDM worst (limit 3,000)
+     - DFT-spread worst (limit 20,000)
+   * - 0
+     - together, LTE-A, G = 2
+     - 22,281
+     - 26,272
+   * - 1
+     - together, LTE-A, G = 12
+     - 16,693
+     - 18,636
+   * - 2
+     - together, NR 1 × 3,240, G = 2
+     - 72,383
+     - 81,705
+   * - 3
+     - together, NR 1 × 3,240, G = 12
+     - 63,290
+     - 72,627
+   * - 4
+     - after a DFT-spread symbol, LTE-A, G = 2
+     - 7,716
+     - 8,811
+   * - 5
+     - after a DFT-spread symbol, LTE-A, G = 12
+     - 5,827
+     - 8,805
+   * - 6
+     - after a DFT-spread symbol, NR 1 × 3,240, G = 2
+     - 8,263
+     - 9,138
+   * - 7
+     - after a DFT-spread symbol, NR 1 × 3,240, G = 12
+     - 6,433
+     - 9,141
+
+With the job-ordered merges, a CP-OFDM symbol that follows a DFT-spread
+symbol waits for the whole transform, which seeds 4 to 7 show, and with two
+carriers on air the wait adds up from symbol to symbol, because the
+CP-OFDM jobs queued behind each DFT-spread symbol never catch up. Seeds 0
+to 3 also meet the limits of reads and credit in job order and of the
+rates in ``aly_qr`` and the read port that ``known_issues.rst`` lists, so
+they are expected to keep failing with the segment merges as well.
+``job_mixed_random`` seed 1 passes every data check on these merges and
+fails only because no CP-OFDM LLR burst is ever issued while an older
+DFT-spread job is unfinished.
 
 ``job_dfts``, ``job_abort_dfts`` and ``perf_target2_dfts`` cover parts of
 the same ground with the common job generator. ``job_abort_dfts`` also runs
@@ -1977,6 +2057,16 @@ model that takes the real part of time sample 3 from sample 4 makes
 ``dfts_scaling`` that shifts NOISE_EXP by the power instead of twice the
 power fails, with every LLR byte of a scaled job differing from its
 unscaled twin.
+
+The new checks of the mixed-traffic tests were shown to fail as well. The
+latency bounds of ``dfts_mixed_traffic`` fail on the job-ordered merges (the
+table above). A pacer copy that credits every record at once, whether it
+has arrived or not, stops seed 4 at cycle 420 with an RE beat read before
+its record was on air. A write-order watcher copy that files the two
+codewords of a job as two jobs of one codeword index stops
+``job_mixed_random`` seed 1 at the first two-codeword job, because the
+alternating bursts then resume a closed symbol. The interleave requirement
+of ``job_mixed_random`` fails on the job-ordered merges.
 
 The quiesce of the DFT-spread pair starts when the last DFT-spread record
 is written, and the pair is empty by then, so DRAIN and WAKE last one or
@@ -2299,10 +2389,16 @@ observe is listed with the reason.
        space
      - AXI4 memory port
      - none (staging space is not visible at the port)
-   * - LLR writes issued in job order
-     - AXI4 memory port
+   * - LLR writes of jobs of one mode issued in job order, and the writes
+       of one symbol of one job contiguous among the writes of its
+       codeword index
+     - AXI4 memory port, Jobs in flight together
      - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
-       ``job_credit_race``
+       ``job_credit_race``, ``job_mixed_random``
+   * - records, COMP_WR and DONE in job order while CP-OFDM jobs overtake
+       DFT-spread jobs, also across INVALID jobs and aborts
+     - Jobs in flight together
+     - ``job_mixed_random``, ``dfts_mixed_traffic``
    * - gates open on work and close after PM_IDLE with GATE_EN set
      - Power management
      - ``pm_gates``, ``job_light_load``, ``job_paced_credit``
