@@ -29,11 +29,11 @@ Targets
    * - target
      - state
    * - 2, two carriers on air at the same time
-     - Reads and input credit are in job order (design-review finding R18). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. No test runs this case.
+     - Reads and input credit are in job order (design-review finding R18). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail.
    * - 2, DFT-spread symbol beside a CP-OFDM carrier
      - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R19). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
    * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
-     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R20), so the CP-OFDM backlog grows every symbol and target 2 is missed. Not tested.
+     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R20), so the CP-OFDM backlog grows every symbol and target 2 is missed (``dfts_mixed_traffic`` seed 2).
    * - make synth timing at 333 MHz
      - Missed by one K-best engine of the large build: ``aly_kb`` synthesized alone has a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lie on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counts a store freed early by a list launched in the same cycle, and a launch waits for the next level's report. The chain has not been cut yet. The small build's engine (four levels) meets the clock with +1,249 ps. The build is synthesized unit by unit, not as one netlist, so the glue of ``aly_top`` and the dispatcher and collector of ``aly_kb_array`` are not synthesized, and paths between units are timed only against the SDC's port delays of 600 ps. Every other unit that finished meets the clock, among them the large build's ``aly_mmse`` (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
@@ -47,6 +47,10 @@ Failing tests
 
    * - test
      - reason
+   * - ``dfts_mixed_traffic``, seeds 0 to 7
+     - Target 2 is missed in mixed traffic. With the job-ordered merges a CP-OFDM symbol right after an LTE-A or NR DFT-spread symbol takes 5,827 to 8,263 cycles against 3,000 (seeds 4 to 7), and with two carriers on air together the CP-OFDM symbols take up to 72,383 cycles and the DFT-spread symbols up to 81,705 against 20,000 (seeds 0 to 3), as ``verification.rst`` tabulates. Seeds 0 to 3 also need the per-mode credit of R18 and, for seed 2, more rate than ``aly_qr`` and the read port have (R20).
+   * - ``job_mixed_random``, large build, seeds 1 to 3
+     - The job-ordered merges never let a CP-OFDM job write LLRs while an older DFT-spread job is unfinished, so the test's interleave requirement fails. Every LLR byte and record of seed 1 matches the model.
    * - ``make coverage``, lines
      - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met). The shortfall is mostly in ``aly_mmse`` (77.9%) and ``aly_white`` (88.6%), whose new submodules hold combinational blocks that loop over constant operation tables. Verilator 5.052 unrolls such a block and counts its lines once, at time 0, before the testbench clears the counts at reset, so a block that runs on every cycle reads as never run. A one-module example built with ``--coverage-line`` showed the same: its looping ``always_comb`` block read 0 after seven clocked updates, while a block without the loop read 7. The blocks are not excluded, because each would need its own reason checked line by line.
 
