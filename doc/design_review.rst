@@ -123,17 +123,17 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - Two carriers on air at once. Reads and input credit are in job order, so with one job per symbol in the order the symbols end, a symbol that ends later cannot be credited before every record of the job ahead of it. An NR 1 × 3,240 DFT-spread symbol queued behind a CP-OFDM symbol is then read in one burst of about 3,500 beats after its end, and a CP-OFDM symbol that ends after a DFT-spread symbol waits at the reader for that job's records.
      - high
      - None in this change. A fix needs a credit register and an RE cursor per mode in aly_rd. ``interface.rst`` (Jobs in flight together) states the limit, and ``known_issues.rst`` lists it.
-     - not covered: no test runs two carriers whose symbols overlap in time
+     - dfts_mixed_traffic seeds 0 to 3, which run an NR CP-OFDM carrier and a DFT-spread carrier whose symbols overlap, one job per symbol in the order the symbols end, and fail when a symbol misses its bound
    * - R19
      - A ready LTE-A DFT-spread symbol that arrives just after a full-band CP-OFDM symbol's first RE passed the leader waits for that whole CP-OFDM segment, about 11,893 cycles at air rate, which gives 8,797 + 11,893 = 20,690 cycles against 20,000.
      - high
      - None. The wait is bounded by one CP-OFDM segment, stated in ``microarchitecture.rst`` and asserted by ``a_b_wait_bound``. Ending a segment at a channel group would need a result queue per job in aly_qr, because aly_qr takes channel groups ahead of their REs. ``known_issues.rst`` lists the miss.
-     - ``a_b_wait_bound`` in every large-build simulation; dfts_mixed_traffic reports the DFT-spread symbol's latency
+     - ``a_b_wait_bound`` in every large-build simulation; dfts_mixed_traffic fails when a DFT-spread symbol's last LLR comes more than 20,000 cycles after its last RE
    * - R20
      - The budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier counted engine cycles only. At G = 2 aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and the read port 1.12 beats per cycle.
      - high
      - The budget in ``microarchitecture.rst`` now uses aly_qr's rate per G and gives the load of each combination. NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2 is beyond the block and is listed in ``known_issues.rst``.
-     - not covered by a test; the load figures are computed from the measured qr_throughput and idft_cycles rates
+     - dfts_mixed_traffic seed 2 (NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2); the load figures are computed from the measured qr_throughput and idft_cycles rates
    * - R21
      - The clear rule, worded as "DFT-spread contexts whose eq marker is still in aly_mmse", omits a DFT-spread job that has started but is still being read. A CP-OFDM job started then is clear at once, and its lin items wait in aly_mmse behind the DFT-spread job while the merges sit in its segment: deadlock.
      - medium
