@@ -1953,8 +1953,8 @@ job's content, so one job can be written again at another scale.
      - 1 2
      - R10
 
-Every seed listed above passes on the large build, except those of
-``dfts_mixed_traffic``, which are known failures. The figures below were
+Every seed listed above passes on the large build, except the
+``dfts_mixed_traffic`` seeds that ``known_issues.rst`` lists. The figures below were
 measured with ``dv/tb/top/run_tests.sh large dfts_perf_target2``,
 ``dv/tb/top/run_tests.sh large perf_target2_dfts`` and
 ``dv/tb/top/run_tests.sh large dfts_mixed_traffic``, all at 10% wait states.
@@ -1985,78 +1985,82 @@ response of its last LLR byte.
      - 9,145
      - 20,000
 
-``dfts_mixed_traffic`` fails on every seed. The table gives the worst
-latency of each mode, in cycles, measured with the job-ordered merges that
-this tree holds. Every LLR byte and record matched the model in every run.
+The table gives the worst latency of each mode in ``dfts_mixed_traffic``,
+in cycles, measured with the job-ordered merges and again with the segment
+merges of the Mixed traffic section of ``microarchitecture.rst``. Every
+LLR byte and record matched the model in every run.
 
 .. list-table::
    :header-rows: 1
 
    * - seed
      - traffic
-     - CP-OFDM worst (limit 3,000)
-     - DFT-spread worst (limit 20,000)
+     - CP-OFDM worst, job-ordered merges
+     - DFT-spread worst, job-ordered merges
+     - CP-OFDM worst, segment merges (limit 3,000)
+     - DFT-spread worst, segment merges (limit 20,000)
    * - 0
      - together, LTE-A, G = 2
      - 22,281
      - 26,272
+     - 10,138
+     - 16,913
    * - 1
      - together, LTE-A, G = 12
      - 16,693
      - 18,636
+     - 3,497
+     - 11,937
    * - 2
      - together, NR 1 × 3,240, G = 2
      - 72,383
      - 81,705
+     - 42,030
+     - 54,947
    * - 3
      - together, NR 1 × 3,240, G = 12
      - 63,290
      - 72,627
+     - 32,936
+     - 45,874
    * - 4
      - after a DFT-spread symbol, LTE-A, G = 2
      - 7,716
      - 8,811
+     - 2,018
+     - 14,739
    * - 5
      - after a DFT-spread symbol, LTE-A, G = 12
      - 5,827
      - 8,805
+     - 368
+     - 14,739
    * - 6
      - after a DFT-spread symbol, NR 1 × 3,240, G = 2
      - 8,263
      - 9,138
+     - 2,976
+     - 15,499
    * - 7
      - after a DFT-spread symbol, NR 1 × 3,240, G = 12
      - 6,433
      - 9,141
+     - 1,080
+     - 15,501
 
 With the job-ordered merges, a CP-OFDM symbol that follows a DFT-spread
 symbol waits for the whole transform, which seeds 4 to 7 show, and with two
-carriers on air the wait adds up from symbol to symbol, because the
-CP-OFDM jobs queued behind each DFT-spread symbol never catch up. Seeds 0
-to 3 also meet the limits of reads and credit in job order and of the
-rates in ``aly_qr`` and the read port that ``known_issues.rst`` lists, so
-they are expected to keep failing with the segment merges as well.
-``job_mixed_random`` seed 1 passes every data check on these merges and
-fails only because no CP-OFDM LLR burst is ever issued while an older
-DFT-spread job is unfinished.
-
-``job_dfts``, ``job_abort_dfts`` and ``perf_target2_dfts`` cover parts of
-the same ground with the common job generator. ``job_abort_dfts`` also runs
-seeds 4 and 14. Before ``aly_mmse`` and ``aly_qr`` dropped the REs of a
-channel group that an abort cuts short, seed 4 fired the ``aly_mmse``
-assertion ``a_group_for_re`` after an abort with DFT-spread and CP-OFDM jobs
-in flight, and with seed 14 an aborted CP-OFDM job counted a last RE in its
-prefix that differed from the normal run. Both seeds now pass. ``perf_target2_dfts`` runs
-two slots or subframes back to back and ``dfts_perf_target2`` one, and
-both fail when the 20,000-cycle bound is missed.
-
-Two test bugs, each applied to a copy, show that these checks can fail. A
-model that takes the real part of time sample 3 from sample 4 makes
-``dfts_lte_two_codewords``, ``dfts_nr_256qam``, ``dfts_sizes`` and
-``perf_target2_dfts`` report mismatches at sample 3 of the first symbol. A
-``dfts_scaling`` that shifts NOISE_EXP by the power instead of twice the
-power fails, with every LLR byte of a scaled job differing from its
-unscaled twin.
+carriers on air the wait adds up from symbol to symbol. The segment merges
+meet both limits on seeds 4 to 7, with a margin of only 24 cycles on seed
+6. Seeds 0 to 3 still fail, because reads and credit stay in job order
+(R18): a DFT-spread symbol's records are credited only after its end and
+read in one burst, and the CP-OFDM jobs behind it wait at the reader. With
+NR 1 × 3,240 (seeds 2 and 3) both modes fall further behind every symbol,
+at G = 12 as well as at G = 2. ``job_mixed_random`` passes seeds 1 to 3 with
+the segment merges, with CP-OFDM bursts issued while older DFT-spread jobs
+were unfinished in every seed, and fails its interleave requirement with
+the job-ordered merges (seed 1, whose data checks all pass). The small
+build has not been run with the segment merges.
 
 The new checks of the mixed-traffic tests were shown to fail as well. The
 latency bounds of ``dfts_mixed_traffic`` fail on the job-ordered merges (the
