@@ -47,10 +47,10 @@ Failing tests
 
    * - test
      - reason
-   * - ``dfts_mixed_traffic``, seeds 0 to 7
-     - Target 2 is missed in mixed traffic. With the job-ordered merges a CP-OFDM symbol right after an LTE-A or NR DFT-spread symbol takes 5,827 to 8,263 cycles against 3,000 (seeds 4 to 7), and with two carriers on air together the CP-OFDM symbols take up to 72,383 cycles and the DFT-spread symbols up to 81,705 against 20,000 (seeds 0 to 3), as ``verification.rst`` tabulates. Seeds 0 to 3 also need the per-mode credit of R18 and, for seed 2, more rate than ``aly_qr`` and the read port have (R20).
-   * - ``job_mixed_random``, large build, seeds 1 to 3
-     - The job-ordered merges never let a CP-OFDM job write LLRs while an older DFT-spread job is unfinished, so the test's interleave requirement fails. Every LLR byte and record of seed 1 matches the model.
+   * - ``dfts_mixed_traffic``, seeds 0 to 3
+     - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,138 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R18) and, for seed 2, ``aly_qr`` and the read port lack the rate (R20). ``verification.rst`` tabulates the figures.
+   * - ``dfts_mixed_traffic``, seeds 4 to 7, and ``job_mixed_random``, large build, seeds 1 to 3
+     - Fail only with the job-ordered merges, where a CP-OFDM symbol right after a DFT-spread symbol takes 5,827 to 8,263 cycles and no CP-OFDM job writes LLRs while an older DFT-spread job is unfinished. They pass with the segment merges, seed 6 by 24 cycles.
    * - ``make coverage``, lines
      - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met). The shortfall is mostly in ``aly_mmse`` (77.9%) and ``aly_white`` (88.6%), whose new submodules hold combinational blocks that loop over constant operation tables. Verilator 5.052 unrolls such a block and counts its lines once, at time 0, before the testbench clears the counts at reset, so a block that runs on every cycle reads as never run. A one-module example built with ``--coverage-line`` showed the same: its looping ``always_comb`` block read 0 after seven clocked updates, while a block without the loop read 7. The blocks are not excluded, because each would need its own reason checked line by line.
 
