@@ -33,7 +33,7 @@ Targets
    * - 2, DFT-spread symbol beside a CP-OFDM carrier
      - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R20). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
    * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
-     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R21), so the CP-OFDM backlog grows every symbol and target 2 is missed. Not tested.
+     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R21), so the CP-OFDM backlog grows every symbol and target 2 is missed (``dfts_mixed_traffic`` seed 2).
    * - make synth timing at 333 MHz
      - Not shown to be met by the K-best engine of the large build. ``aly_kb`` synthesized alone had a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lay on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counted a store freed early by a list launched in the same cycle, and a launch waited for the next level's report. The RTL has since been changed so that the report uses registered state only and each level runs one phase ahead of the level above (``units/aly_kb.rst``). A Yosys cone check shows that no level's launch depends combinationally on another level's, but the engine has not been synthesized again to the end, so its slack is not known. The small build's engine (four levels) met the clock with +1,249 ps before the change. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
@@ -50,8 +50,8 @@ Failing tests
 
    * - test
      - reason
-   * - ``dfts_mixed_traffic`` seeds 0 to 3
-     - Two carriers on air together, which the reader in job order cannot serve (see Targets).
+   * - ``dfts_mixed_traffic``, seeds 0 to 3
+     - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,138 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R18) and, for seed 2, ``aly_qr`` and the read port lack the rate (R20). ``verification.rst`` tabulates the figures.
    * - top-level suites on the last commit
      - The small suite passed in full (102 runs). Of the large suite only the mixed-traffic, abort and performance runs were repeated on the last build (20 runs, 16 passed, the 4 above failed). The other large runs were not repeated after the merges changed.
    * - ``make coverage``, lines

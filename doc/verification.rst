@@ -178,11 +178,17 @@ the memory model has not given, and that every rise of ``irq_done`` follows
 a new record B response.
 
 Two watchers are used by the tests of ``tb_spec_tests.cpp`` that run valid
-jobs. The write-order watcher fails a run if an LLR stream is strobed out of
-stream order, if an LLR burst of a job is issued after one of a later job,
-if a record is written anywhere but the next slot, or if a record's AW is
-issued before every byte of its job's streams has been strobed and every
-one of its LLR bursts has had its B response. The read-order watcher fails
+jobs, and the write-order watcher also by ``job_mixed_random``. The
+write-order watcher fails a run if an LLR stream is strobed out of stream
+order, if an LLR burst of a job is issued after one of a later job of the
+same mode, if a W beat of one symbol of a job follows a beat of another job
+or symbol of the same codeword index that came after the symbol's earlier
+beats, if a record is written anywhere but the next slot, or if a record's
+AW is issued before every one of its job's LLR bursts has had its B
+response and, outside an abort, before every byte of its job's streams has
+been strobed. The symbol of a beat is that of its first strobed byte, so
+the second write of a beat that a symbol ends in part-way belongs to the
+next symbol. The read-order watcher fails
 a run if a job reads its RE records, or its headers and channel blocks, out
 of symbol order, or reads a symbol's channel block before its header. A
 channel block reused through CH_STRIDE 0 must only follow the first header.
@@ -1672,6 +1678,19 @@ covers.
      - 30 jobs with ENGINE_MODE, GATE_EN and PM_IDLE changed at random
        while they run, PM_CTRL read back, every gate open with GATE_EN clear
      - R12
+   * - ``job_mixed_random``
+     - six rounds of 5 to 10 random jobs, in the large build each round led
+       by a DFT-spread job of 2 or 3 symbols with CP-OFDM and further
+       DFT-spread jobs behind it, and in both builds INVALID jobs (15%)
+       between them, K, modulation and ENGINE_MODE changing from job to job
+       and round to round, and an abort in every third round once LLRs are
+       being written. W stalls of 20% to 40%, B latencies up to 100 cycles
+       and, on some seeds, AWREADY only with WVALID hold the write port
+       back. Every record and LLR byte is checked against the model and the
+       write channels with the write-order watcher. In the large build at
+       least one CP-OFDM LLR burst must be issued while an older DFT-spread
+       job still has LLR bytes to write
+     - R16
    * - ``job_abort_busy``
      - abort once long K-best jobs write LLRs, half of the aborts just after
        ENGINE_MODE 1 is written, then the checks of ``job_abort``
@@ -1892,13 +1911,23 @@ job's content, so one job can be written again at another scale.
      - 1 2
      - R10
    * - ``dfts_mixed_traffic``
-     - an NR CP-OFDM symbol (4 × 3,276, 256-QAM, G = 2 or 12 by seed) paced
-       at air rate, once alone and once directly behind an LTE-A DFT-spread
-       symbol (4 × 1,200, 64-QAM); prints both latencies and their
-       difference, the wait that R16 describes, and fails only on a
-       mismatch
-     - 0 1
-     - R16
+     - target 2 in mixed traffic: a full-band NR CP-OFDM carrier (4 ×
+       3,276, 256-QAM, G = 2 on even seeds, G = 12 on odd seeds) beside an
+       LTE-A DFT-spread carrier (4 × 1,200, 64-QAM, seeds 0, 1, 4, 5) or an
+       NR one (1 × 3,240, 256-QAM, seeds 2, 3, 6, 7), both engines at K = 8,
+       10% wait states. Seeds 0 to 3 put both carriers on air together for
+       six NR symbol periods, the DFT-spread one starting half an NR symbol
+       later. Seeds 4 to 7 send one DFT-spread symbol and then four CP-OFDM
+       symbols at air rate, so the DFT-spread input is complete before the
+       CP-OFDM symbols arrive. Every symbol is one paced job, the ring holds
+       the jobs in the order in which their last RE arrives, and records are
+       credited in ring order once they have arrived, so that no RE beat is
+       read before its record is on air. Fails if any CP-OFDM symbol's last
+       LLR byte is acknowledged more than 3,000 cycles, or any DFT-spread
+       symbol's more than 20,000 cycles, after the air arrival of its last
+       RE
+     - 0 to 7
+     - R16, R18, R19
    * - ``dfts_perf_target2``
      - target 2 in DFT-spread mode: one paced LTE-A subframe of 4 × 1,200
        at 64-QAM (even seed) or one NR slot of 1 × 3,240 at 256-QAM (odd
@@ -1931,7 +1960,8 @@ job's content, so one job can be written again at another scale.
      - 1 2
      - R10
 
-Every seed listed above passes on the large build. The figures below were
+Every seed listed above passes on the large build, except the
+``dfts_mixed_traffic`` seeds that ``known_issues.rst`` lists. The figures below were
 measured with ``dv/tb/top/run_tests.sh large dfts_perf_target2``,
 ``dv/tb/top/run_tests.sh large perf_target2_dfts`` and
 ``dv/tb/top/run_tests.sh large dfts_mixed_traffic``, all at 10% wait states.
@@ -1962,28 +1992,92 @@ response of its last LLR byte.
      - 9,145
      - 20,000
 
-In ``dfts_mixed_traffic`` the 4-layer NR CP-OFDM symbol takes 349 cycles
-alone and 7,657 directly behind the LTE-A DFT-spread symbol at G = 2 (seed
-0), 7,308 more. At G = 12 (seed 1) it takes 345 and 5,854, 5,509 more. The
-DFT-spread symbol itself takes 8,797 and 8,830 cycles.
+The table gives the worst latency of each mode in ``dfts_mixed_traffic``,
+in cycles, measured with the job-ordered merges and again with the segment
+merges of the Mixed traffic section of ``microarchitecture.rst``. Every
+LLR byte and record matched the model in every run.
 
-``job_dfts``, ``job_abort_dfts`` and ``perf_target2_dfts`` cover parts of
-the same ground with the common job generator. ``job_abort_dfts`` also runs
-seeds 4 and 14. Before ``aly_mmse`` and ``aly_qr`` dropped the REs of a
-channel group that an abort cuts short, seed 4 fired the ``aly_mmse``
-assertion ``a_group_for_re`` after an abort with DFT-spread and CP-OFDM jobs
-in flight, and with seed 14 an aborted CP-OFDM job counted a last RE in its
-prefix that differed from the normal run. Both seeds now pass. ``perf_target2_dfts`` runs
-two slots or subframes back to back and ``dfts_perf_target2`` one, and
-both fail when the 20,000-cycle bound is missed.
+.. list-table::
+   :header-rows: 1
 
-Two test bugs, each applied to a copy, show that these checks can fail. A
-model that takes the real part of time sample 3 from sample 4 makes
-``dfts_lte_two_codewords``, ``dfts_nr_256qam``, ``dfts_sizes`` and
-``perf_target2_dfts`` report mismatches at sample 3 of the first symbol. A
-``dfts_scaling`` that shifts NOISE_EXP by the power instead of twice the
-power fails, with every LLR byte of a scaled job differing from its
-unscaled twin.
+   * - seed
+     - traffic
+     - CP-OFDM worst, job-ordered merges
+     - DFT-spread worst, job-ordered merges
+     - CP-OFDM worst, segment merges (limit 3,000)
+     - DFT-spread worst, segment merges (limit 20,000)
+   * - 0
+     - together, LTE-A, G = 2
+     - 22,281
+     - 26,272
+     - 10,138
+     - 16,913
+   * - 1
+     - together, LTE-A, G = 12
+     - 16,693
+     - 18,636
+     - 3,497
+     - 11,937
+   * - 2
+     - together, NR 1 × 3,240, G = 2
+     - 72,383
+     - 81,705
+     - 42,030
+     - 54,947
+   * - 3
+     - together, NR 1 × 3,240, G = 12
+     - 63,290
+     - 72,627
+     - 32,936
+     - 45,874
+   * - 4
+     - after a DFT-spread symbol, LTE-A, G = 2
+     - 7,716
+     - 8,811
+     - 2,018
+     - 14,739
+   * - 5
+     - after a DFT-spread symbol, LTE-A, G = 12
+     - 5,827
+     - 8,805
+     - 368
+     - 14,739
+   * - 6
+     - after a DFT-spread symbol, NR 1 × 3,240, G = 2
+     - 8,263
+     - 9,138
+     - 2,976
+     - 15,499
+   * - 7
+     - after a DFT-spread symbol, NR 1 × 3,240, G = 12
+     - 6,433
+     - 9,141
+     - 1,080
+     - 15,501
+
+With the job-ordered merges, a CP-OFDM symbol that follows a DFT-spread
+symbol waits for the whole transform, which seeds 4 to 7 show, and with two
+carriers on air the wait adds up from symbol to symbol. The segment merges
+meet both limits on seeds 4 to 7, with a margin of only 24 cycles on seed
+6. Seeds 0 to 3 still fail, because reads and credit stay in job order
+(R18): a DFT-spread symbol's records are credited only after its end and
+read in one burst, and the CP-OFDM jobs behind it wait at the reader. With
+NR 1 × 3,240 (seeds 2 and 3) both modes fall further behind every symbol,
+at G = 12 as well as at G = 2. ``job_mixed_random`` passes seeds 1 to 3 with
+the segment merges, with CP-OFDM bursts issued while older DFT-spread jobs
+were unfinished in every seed, and fails its interleave requirement with
+the job-ordered merges (seed 1, whose data checks all pass). The small
+build has not been run with the segment merges.
+
+The new checks of the mixed-traffic tests were shown to fail as well. The
+latency bounds of ``dfts_mixed_traffic`` fail on the job-ordered merges (the
+table above). A pacer copy that credits every record at once, whether it
+has arrived or not, stops seed 4 at cycle 420 with an RE beat read before
+its record was on air. A write-order watcher copy that files the two
+codewords of a job as two jobs of one codeword index stops
+``job_mixed_random`` seed 1 at the first two-codeword job, because the
+alternating bursts then resume a closed symbol. The interleave requirement
+of ``job_mixed_random`` fails on the job-ordered merges.
 
 The quiesce of the DFT-spread pair starts when the last DFT-spread record
 is written, and the pair is empty by then, so DRAIN and WAKE last one or
@@ -2306,10 +2400,16 @@ observe is listed with the reason.
        space
      - AXI4 memory port
      - none (staging space is not visible at the port)
-   * - LLR writes issued in job order
-     - AXI4 memory port
+   * - LLR writes of jobs of one mode issued in job order, and the writes
+       of one symbol of one job contiguous among the writes of its
+       codeword index
+     - AXI4 memory port, Jobs in flight together
      - ``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``,
-       ``job_credit_race``
+       ``job_credit_race``, ``job_mixed_random``
+   * - records, COMP_WR and DONE in job order while CP-OFDM jobs overtake
+       DFT-spread jobs, also across INVALID jobs and aborts
+     - Jobs in flight together
+     - ``job_mixed_random``, ``dfts_mixed_traffic``
    * - gates open on work and close after PM_IDLE with GATE_EN set
      - Power management
      - ``pm_gates``, ``job_light_load``, ``job_paced_credit``
