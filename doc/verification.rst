@@ -1927,7 +1927,7 @@ job's content, so one job can be written again at another scale.
        symbol's more than 20,000 cycles, after the air arrival of its last
        RE
      - 0 to 7
-     - R16, R18, R19
+     - R16, R19, R20, R21
    * - ``dfts_perf_target2``
      - target 2 in DFT-spread mode: one paced LTE-A subframe of 4 × 1,200
        at 64-QAM (even seed) or one NR slot of 1 × 3,240 at 256-QAM (odd
@@ -2060,14 +2060,14 @@ symbol waits for the whole transform, which seeds 4 to 7 show, and with two
 carriers on air the wait adds up from symbol to symbol. The segment merges
 meet both limits on seeds 4 to 7, with a margin of only 24 cycles on seed
 6. Seeds 0 to 3 still fail, because reads and credit stay in job order
-(R18): a DFT-spread symbol's records are credited only after its end and
+(R19): a DFT-spread symbol's records are credited only after its end and
 read in one burst, and the CP-OFDM jobs behind it wait at the reader. With
 NR 1 × 3,240 (seeds 2 and 3) both modes fall further behind every symbol,
 at G = 12 as well as at G = 2. ``job_mixed_random`` passes seeds 1 to 3 with
 the segment merges, with CP-OFDM bursts issued while older DFT-spread jobs
 were unfinished in every seed, and fails its interleave requirement with
 the job-ordered merges (seed 1, whose data checks all pass). The small
-build has not been run with the segment merges.
+build passed all 102 of its top-level runs with the segment merges.
 
 The new checks of the mixed-traffic tests were shown to fail as well. The
 latency bounds of ``dfts_mixed_traffic`` fail on the job-ordered merges (the
