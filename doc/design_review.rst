@@ -117,7 +117,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
    * - R17
      - One K-best engine held 412,840 flop bits, three copies of every parent record per slot and a full work record per slot at every level, so synthesis of the large build did not finish and most of the block's clocked area sat in two engines.
      - high
-     - Per-vector rows, parent paths and lists are kept in RAM wrappers, and parents are selected in place. An engine now holds 132,749 flop bits and 440,192 RAM bits, counted by the Yosys command in ``units/aly_kb.rst``.
+     - Per-vector rows, parent paths and lists are kept in RAM wrappers, and parents are selected in place. An engine now holds 132,770 flop bits and 440,192 RAM bits, counted by the Yosys command in ``units/aly_kb.rst`` after each level was given its own phase register.
      - kb unit tests (bit-exact lists, kb_throughput 2, 4 and 8 cycles per vector), perf_target1_k8 and perf_target1_k16
    * - R18
      - Every unit was timed with 600 ps of input delay and 600 ps of output delay. A unit could then spend 2.3 ns after its last flop and the unit it drives another 2.3 ns before its first flop, so a path such as aly_llr to the K-best collector over ``array_llr_ready`` was allowed about 4.6 ns against a 2.9 ns cycle, and both units still met their own timing.

@@ -113,6 +113,10 @@ Weaknesses
      - ``.ci/run`` took 22 minutes 27 seconds on 8 cores with coverage and formal (``verification.rst``). On 2 cores it was last measured before they were added (51 minutes 56 seconds), so the 2-core margin under 120 minutes is not measured.
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
+   * - netlists older than the RTL
+     - Every synthesis, boundary, netlist and power figure comes from netlists of commit d30ff0d. Since then the K-best levels have their own phases, the stream merges of the glue in front of ``aly_qr`` and ``aly_lin`` were replaced by the segment merges (``aly_mix_lead``, ``aly_mix_follow``), ``aly_wr`` keeps per-job write state and ``aly_white`` has a deeper channel FIFO. None of these has been synthesized, so their timing and the boundaries they touch are not known for the current RTL.
+   * - synthesis runs stopped
+     - The runs of ``aly_mmse`` and ``aly_qr`` of the large build, ``aly_mmse`` of the small build, and one ``aly_kb`` engine of the large build (on the RTL with the cut level chain) were stopped unfinished after 1.5 to 2.5 hours, while they were still mapping submodules with ABC on a machine shared with seven other builds. They have no netlist, so their timing with the new SDC, their boundaries, their reset check and their power are not known. The small build's ``aly_kb_array`` was not started.
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
