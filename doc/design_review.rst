@@ -98,7 +98,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - In mixed traffic an NR CP-OFDM symbol behind an LTE-A DFT-spread symbol waits about 8,700 cycles at aly_qr and misses 3,000.
      - medium
      - The merges in front of aly_qr and aly_lin choose by readiness, one symbol or marker at a time, led by the re merge, with a CP-OFDM job held only while an older DFT-spread job is still in aly_mmse. aly_wr keeps each job's write state and issues records in job order (``microarchitecture.rst``, Mixed traffic).
-     - dfts_mixed_traffic, which fails when a CP-OFDM symbol's last LLR comes more than 3,000 cycles after its last RE or a DFT-spread symbol's more than 20,000 (seeds 4 to 7: CP-OFDM symbols right after a DFT-spread symbol; seeds 0 to 3: two carriers on air together, R18); job_mixed_random on both builds (mixed modes with INVALID jobs, aborts, K and modulation changes, checked against the model); the checkers of aly_mix_lead, aly_mix_follow and aly_wr in every simulation
+     - dfts_mixed_traffic, which fails when a CP-OFDM symbol's last LLR comes more than 3,000 cycles after its last RE or a DFT-spread symbol's more than 20,000 (seeds 4 to 7: CP-OFDM symbols right after a DFT-spread symbol; seeds 0 to 3: two carriers on air together, R19); job_mixed_random on both builds (mixed modes with INVALID jobs, aborts, K and modulation changes, checked against the model); the checkers of aly_mix_lead, aly_mix_follow and aly_wr in every simulation
    * - C1
      - Nothing tells aly_rd which REs the estimator has written. A real SRAM answers at once, so a job started at the slot's start reads the previous slot's data and completes without error.
      - high

@@ -51,11 +51,9 @@ Failing tests
    * - test
      - reason
    * - ``dfts_mixed_traffic``, seeds 0 to 3
-     - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,138 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R18) and, for seed 2, ``aly_qr`` and the read port lack the rate (R20). ``verification.rst`` tabulates the figures.
-   * - top-level suites on the last commit
-     - The small suite passed in full (102 runs). Of the large suite only the mixed-traffic, abort and performance runs were repeated on the last build (20 runs, 16 passed, the 4 above failed). The other large runs were not repeated after the merges changed.
-   * - ``make coverage``, lines
-     - 89.6% of lines against 90% (94.8% of branches and 41 of 41 cover points are met), measured before the coverage builds kept ``always_comb`` blocks whole. Verilator 5.052 had split the blocks of the ``aly_mmse_step`` submodules and the ``aly_white`` solver, which loop over constant tables, so their line counters ran only at time 0, before the counts are cleared at reset. The coverage builds now use ``-fno-split`` (``verification.rst``, Code coverage), but ``make coverage`` has not yet been run on a complete ``make test`` with it.
+     - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,144 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R18) and, for seed 2, ``aly_qr`` and the read port lack the rate (R20). ``verification.rst`` tabulates the figures.
+   * - ``dfts_mixed_traffic``, seed 6
+     - An NR 1 × 3,240 DFT-spread symbol followed by four full-band CP-OFDM symbols at G = 2. The CP-OFDM symbol right after it takes 3,019 cycles against 3,000 (``.ci/run`` of commit d906dc0). It met the bound by 24 cycles on the branch that built the segment merges, before the K-best levels were given their own phases. At G = 2 ``aly_qr`` needs 3 cycles per RE, so the CP-OFDM symbol has little slack left after the DFT-spread symbol's 3,240 items pass the merges at one per cycle.
 
 Weaknesses
 ----------

@@ -393,25 +393,27 @@ RE to the write response of its last LLR.
    * - 4
      - LTE-A 4 × 1,200
      - 2
-     - 2,018
-     - 14,739
+     - 2,021
+     - 14,735
    * - 5
      - LTE-A 4 × 1,200
      - 12
-     - 368
-     - 14,739
+     - 369
+     - 14,743
    * - 6
      - NR 1 × 3,240
      - 2
-     - 2,976
-     - 15,499
+     - 3,019
+     - 15,486
    * - 7
      - NR 1 × 3,240
      - 12
-     - 1,080
-     - 15,501
+     - 1,060
+     - 15,498
 
-All figures are cycles. The worst CP-OFDM symbol is the one that the
+All figures are cycles, from the ``.ci/run`` of commit d906dc0. Seed 6
+misses the 3,000-cycle bound by 19 cycles, and it is a listed known
+failure. The worst CP-OFDM symbol is the one that the
 DFT-spread symbol was placed in front of. Seeds 0 to 3 run the two
 carriers on air together and fail on the reader limit above.
 

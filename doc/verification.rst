@@ -2010,56 +2010,58 @@ LLR byte and record matched the model in every run.
      - together, LTE-A, G = 2
      - 22,281
      - 26,272
-     - 10,138
-     - 16,913
+     - 10,144
+     - 16,917
    * - 1
      - together, LTE-A, G = 12
      - 16,693
      - 18,636
-     - 3,497
-     - 11,937
+     - 3,490
+     - 11,920
    * - 2
      - together, NR 1 × 3,240, G = 2
      - 72,383
      - 81,705
      - 42,030
-     - 54,947
+     - 54,959
    * - 3
      - together, NR 1 × 3,240, G = 12
      - 63,290
      - 72,627
-     - 32,936
-     - 45,874
+     - 32,889
+     - 45,823
    * - 4
      - after a DFT-spread symbol, LTE-A, G = 2
      - 7,716
      - 8,811
-     - 2,018
-     - 14,739
+     - 2,021
+     - 14,735
    * - 5
      - after a DFT-spread symbol, LTE-A, G = 12
      - 5,827
      - 8,805
-     - 368
-     - 14,739
+     - 369
+     - 14,743
    * - 6
      - after a DFT-spread symbol, NR 1 × 3,240, G = 2
      - 8,263
      - 9,138
-     - 2,976
-     - 15,499
+     - 3,019
+     - 15,486
    * - 7
      - after a DFT-spread symbol, NR 1 × 3,240, G = 12
      - 6,433
      - 9,141
-     - 1,080
-     - 15,501
+     - 1,060
+     - 15,498
 
 With the job-ordered merges, a CP-OFDM symbol that follows a DFT-spread
 symbol waits for the whole transform, which seeds 4 to 7 show, and with two
 carriers on air the wait adds up from symbol to symbol. The segment merges
-meet both limits on seeds 4 to 7, with a margin of only 24 cycles on seed
-6. Seeds 0 to 3 still fail, because reads and credit stay in job order
+meet both limits on seeds 4, 5 and 7. Seed 6 met it by 24 cycles on the
+branch that built the merges and misses it by 19 cycles (3,019) after the
+K-best levels were given their own phases, so it is a listed known failure.
+The segment-merge figures are from the ``.ci/run`` of commit d906dc0. Seeds 0 to 3 still fail, because reads and credit stay in job order
 (R19): a DFT-spread symbol's records are credited only after its end and
 read in one burst, and the CP-OFDM jobs behind it wait at the reader. With
 NR 1 × 3,240 (seeds 2 and 3) both modes fall further behind every symbol,
@@ -3526,12 +3528,12 @@ corners are data values that the comparison with the model checks. The
 Results
 ~~~~~~~
 
-The figures below are the output of ``make coverage`` in the CI run of
-``.ci/run`` on a fresh clone, over every run that ``make test`` made there:
-145 top-level runs of the large build, 99 of the small build and 147 unit
-runs, all passing. The CI run's own coverage step stopped on an exclusion
-that named a function moved to another file. With that row corrected,
-``make coverage`` was run again on the same data.
+The figures below are the output of the coverage step of ``.ci/run`` on a
+fresh clone of commit d906dc0, over every run that ``make test`` made
+there: 149 top-level runs of the large build, 103 of the small build and
+147 unit runs. Five large-build runs of ``dfts_mixed_traffic`` failed on
+their latency bound (seeds 0 to 3 and 6), and a failing run writes no
+coverage. The coverage builds were verilated with ``-fno-split``.
 
 .. list-table::
    :header-rows: 1
@@ -3540,58 +3542,53 @@ that named a function moved to another file. With that row corrected,
      - lines
      - branches
    * - ``cfg``
-     - 322 of 357, 90.2%
+     - 357 of 357, 100.0%
      - 170 of 170, 100.0%
    * - ``common``
-     - 66 of 66, 100.0%
-     - 54 of 54, 100.0%
+     - 116 of 116, 100.0%
+     - 94 of 94, 100.0%
    * - ``idft``
-     - 657 of 711, 92.4%
+     - 707 of 711, 99.4%
      - 283 of 285, 99.3%
    * - ``kb``
-     - 737 of 831, 88.7%
+     - 805 of 836, 96.3%
      - 285 of 298, 95.6%
    * - ``lin``
-     - 186 of 198, 93.9%
+     - 190 of 198, 96.0%
      - 70 of 76, 92.1%
    * - ``llr``
-     - 235 of 259, 90.7%
+     - 240 of 264, 90.9%
      - 109 of 129, 84.5%
    * - ``mmse``
-     - 751 of 964, 77.9%
-     - 303 of 350, 86.6%
+     - 935 of 972, 96.2%
+     - 330 of 352, 93.8%
    * - ``pm``
      - 151 of 151, 100.0%
      - 88 of 88, 100.0%
    * - ``qr``
-     - 744 of 780, 95.4%
+     - 774 of 780, 99.2%
      - 334 of 344, 97.1%
    * - ``rd``
-     - 539 of 568, 94.9%
+     - 556 of 568, 97.9%
      - 265 of 274, 96.7%
    * - ``white``
-     - 772 of 871, 88.6%
+     - 835 of 871, 95.9%
      - 323 of 349, 92.6%
    * - ``wr``
-     - 240 of 269, 89.2%
-     - 140 of 140, 100.0%
+     - 333 of 333, 100.0%
+     - 160 of 160, 100.0%
    * - total
-     - 5,400 of 6,025, 89.6%
-     - 2,424 of 2,557, 94.8%
+     - 5,999 of 6,157, 97.4%
+     - 2,511 of 2,619, 95.9%
 
-All 41 cover points were hit and branches meet 90%, but lines miss it, so
-``make coverage`` reports ``coverage lines`` as a known failure. The 271
-points that remain missed are listed in ``build/coverage/missed.txt``. Many
-are in the ``always_comb`` blocks of the ``aly_mmse_step`` submodules and
-of the solver store and cursor of ``aly_white``, whose line counters ran
-only at time 0 because Verilator had split the blocks.
-
-These figures were measured before the coverage builds were verilated with
-``-fno-split`` and before the exclusions of ``path_addr``, ``list_addr``,
-``slot_used`` and ``pivot_early`` were dropped. ``make coverage`` has not yet been run
-on a complete ``make test`` with that change, so the figures above stand,
-and ``coverage lines`` stays in ``dv/known_failures.txt`` until a run shows
-90% or more.
+All 41 cover points were hit, and lines and branches meet 90%, so ``make
+coverage`` passes and ``coverage lines`` has left ``dv/known_failures.txt``.
+The 114 points that remain missed are listed in
+``build/coverage/missed.txt``. Before ``-fno-split`` the same suite gave
+89.6% of lines and 94.8% of branches, because Verilator split the
+branch-free ``always_comb`` blocks of the ``aly_mmse_step`` submodules and
+of the solver store and cursor of ``aly_white`` into processes that ran
+only at time 0, before the counts are cleared at reset.
 
 Run time
 ~~~~~~~~
