@@ -107,8 +107,8 @@ Weaknesses
      - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
-   * - CI time on 2 cores
-     - ``.ci/run`` took 22 minutes 27 seconds on 8 cores with coverage and formal (``verification.rst``). On 2 cores it was last measured before they were added (51 minutes 56 seconds), so the 2-core margin under 120 minutes is not measured.
+   * - CI time
+     - The last ``.ci/run`` (commit d906dc0, before the known-failure list named ``dfts_mixed_traffic`` seed 6) took 55 minutes 46 seconds on 8 cores, over the 30-minute aim, with a second ``.ci/run`` beside it for its first 29 minutes. Its test step took 1,704 s and its mutants 1,277 s. It exited 1 only because seed 6 was not yet listed. Neither the time on 8 cores alone nor the time on 2 cores has been measured since coverage and formal were added (51 minutes 56 seconds on 2 cores before).
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
