@@ -93,6 +93,16 @@ lappend port_budgets {*}{
   aly_mmse mmse_idft_ready input 1100
 }
 
+# aly_white decodes its sample ready from the offered item's marker and
+# context, and its inverse ready from the offered valid. Both drivers pop a
+# FIFO with it.
+lappend port_budgets {*}{
+  aly_white idft_white_ready output 1800
+  aly_idft idft_white_ready input 1200
+  aly_white mmse_white_ready output 1800
+  aly_mmse mmse_white_ready input 1200
+}
+
 # aly_pm drives every gate open signal straight from a flop, and each unit
 # ANDs it into its input readies and AXI readies, so the receiving unit
 # takes the larger share.
@@ -122,6 +132,8 @@ lappend port_budgets {*}{
   aly_pm unit_busy[6] input 1100
   aly_wr busy output 2200
   aly_pm unit_busy[7] input 800
+  aly_white busy output 1900
+  aly_pm unit_busy[9] input 1100
   aly_rd rd_cfg_credit_take_valid output 1900
   aly_cfg rd_cfg_credit_take_valid input 1100
 }
