@@ -87,6 +87,13 @@ lappend port_budgets {*}{
   aly_white white_qr_chan_ready input 1100
 }
 
+# aly_mmse decodes its input readies from the offered item as well, and the
+# fork joins them with those of aly_qr, so they take the same pairs.
+lappend port_budgets {*}{
+  aly_mmse rd_mmse_re_ready output 1600
+  aly_mmse rd_mmse_chan_ready output 1900
+}
+
 # aly_idft decodes its input ready from the offered item and from flops.
 lappend port_budgets {*}{
   aly_idft mmse_idft_ready output 1900
@@ -134,6 +141,8 @@ lappend port_budgets {*}{
   aly_pm unit_busy[7] input 800
   aly_white busy output 1900
   aly_pm unit_busy[9] input 1100
+  aly_mmse busy output 1900
+  aly_pm unit_busy[1] input 1100
   aly_rd rd_cfg_credit_take_valid output 1900
   aly_cfg rd_cfg_credit_take_valid input 1100
 }
