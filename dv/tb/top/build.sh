@@ -75,7 +75,8 @@ verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage $trace \
   dv/tb/top/tb_main.cpp dv/tb/top/tb_env.cpp dv/tb/top/tb_jobs.cpp \
   dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
   dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp dv/tb/top/tb_dfts_tests.cpp \
-  dv/tb/top/tb_spec_tests.cpp dv/tb/top/tb_mixed_tests.cpp $model
+  dv/tb/top/tb_spec_tests.cpp dv/tb/top/tb_mixed_tests.cpp dv/tb/top/tb_rule_tests.cpp \
+  $model
 
 # Generated files equal to those of ALY_REUSE, an earlier build of this
 # testbench copied into the output folder, keep its timestamps, so make

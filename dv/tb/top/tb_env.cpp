@@ -140,7 +140,7 @@ void Tb::step(int cycles) {
     // drive inputs ahead of the edge
     dut->clk = 0;
     dut->rst_n = rst_n_;
-    dut->test_en = 0;
+    dut->test_en = test_en;
     axil.drive(dut.get());
     mem.drive(dut.get());
     dut->eval();

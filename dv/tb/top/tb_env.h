@@ -222,6 +222,7 @@ class Tb {
   AxiMemory mem;
   std::vector<std::function<void()>> cycle_hooks;
   int checks = 0;
+  bool test_en = false;  // driven on every cycle after the first reset
 
   // run the design's final blocks once, so bound checkers report
   void finish();

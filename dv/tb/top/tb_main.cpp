@@ -83,6 +83,16 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"dfts_abort_busy", tb::test_dfts_abort_busy},
       {"dfts_reset_quiesce", tb::test_dfts_reset_quiesce},
       {"job_mixed_random", tb::test_job_mixed_random},
+      {"rule_first_handshake", tb::test_rule_first_handshake},
+      {"rule_pm_idle_zero", tb::test_rule_pm_idle_zero},
+      {"rule_load_high_edges", tb::test_rule_load_high_edges},
+      {"rule_abort_credit", tb::test_rule_abort_credit},
+      {"rule_comp_rd_start", tb::test_rule_comp_rd_start},
+      {"rule_ring_overwrite", tb::test_rule_ring_overwrite},
+      {"rule_channel_priority", tb::test_rule_channel_priority},
+      {"rule_irq_set_wins", tb::test_rule_irq_set_wins},
+      {"rule_outputs_registered", tb::test_rule_outputs_registered},
+      {"rule_test_en", tb::test_rule_test_en},
   };
   return table;
 }

@@ -103,6 +103,17 @@ void test_dfts_reset_quiesce(Tb& tb);
 
 void test_job_mixed_random(Tb& tb);
 
+void test_rule_first_handshake(Tb& tb);
+void test_rule_pm_idle_zero(Tb& tb);
+void test_rule_load_high_edges(Tb& tb);
+void test_rule_abort_credit(Tb& tb);
+void test_rule_comp_rd_start(Tb& tb);
+void test_rule_ring_overwrite(Tb& tb);
+void test_rule_channel_priority(Tb& tb);
+void test_rule_irq_set_wins(Tb& tb);
+void test_rule_outputs_registered(Tb& tb);
+void test_rule_test_en(Tb& tb);
+
 }  // namespace tb
 
 #endif

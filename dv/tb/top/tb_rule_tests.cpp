@@ -1,0 +1,1280 @@
+// Interface rules timed at the ports
+
+#include <algorithm>
+#include <map>
+#include <memory>
+#include <set>
+
+#include "aly_regs.h"
+#include "tb_jobs.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+// the cycle on which the block took the last register write
+uint64_t write_taken(Tb& tb) {
+  return std::max(tb.axil.write_accept_cycle(), tb.axil.write_data_cycle());
+}
+
+void finish_accesses(Tb& tb) {
+  while (tb.axil.write_busy() || tb.axil.read_busy()) tb.step();
+}
+
+void step_to(Tb& tb, uint64_t cycle) {
+  while (tb.cycle < cycle) tb.step();
+}
+
+// A write, and a read started gap cycles after it, both presented without
+// idle cycles. Returns the read offset from the cycle the write was taken.
+int64_t write_then_read(Tb& tb, uint32_t write_address, uint32_t data, int gap,
+                        uint32_t read_address, uint32_t* read_data) {
+  tb.axil.start_write(write_address, data);
+  tb.step(gap);
+  tb.axil.start_read(read_address);
+  finish_accesses(tb);
+  tb.check(tb.axil.write_resp() == AxilMaster::RESP_OKAY &&
+               tb.axil.read_resp() == AxilMaster::RESP_OKAY,
+           format("write of 0x%03x or read of 0x%03x not answered OKAY", write_address,
+                  read_address));
+  *read_data = tb.axil.read_data();
+  return (int64_t)tb.axil.read_accept_cycle() - (int64_t)write_taken(tb);
+}
+
+// Reads at offsets from an event, each showing the state before or after
+// it. The state must change between two neighbouring offsets.
+struct Boundary {
+  int64_t last_before = INT64_MIN;
+  int64_t first_after = INT64_MAX;
+  int reads = 0;
+  void add(int64_t offset, bool after) {
+    ++reads;
+    if (after)
+      first_after = std::min(first_after, offset);
+    else
+      last_before = std::max(last_before, offset);
+  }
+  // the first offset that shows the new state
+  int64_t edge(Tb& tb, const char* what) const {
+    tb.check(last_before != INT64_MIN && first_after != INT64_MAX,
+             format("%s: reads on both sides of the change not seen (%d reads)", what, reads));
+    tb.check(first_after == last_before + 1,
+             format("%s: the last read with the old state is at offset %lld and the first "
+                    "with the new one at %lld",
+                    what, (long long)last_before, (long long)first_after));
+    return first_after;
+  }
+};
+
+bool abort_done(Tb& tb) { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }
+
+// an abort with no job in flight clears the credit
+void idle_abort(Tb& tb) {
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
+  tb.check(tb.wait_for([&] { return abort_done(tb); }, 5000), "ABORT_DONE not set by an idle abort");
+  tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
+}
+
+Job any_invalid_job(Tb& tb, Allocator& allocator) {
+  const auto codes = applicable_codes(tb.build);
+  return invalid_job(tb, allocator, codes[tb.uniform(0, codes.size() - 1)], false);
+}
+
+// Queue an INVALID job and hold its record's B response, so that the job
+// stays in flight until b_gate is moved.
+void hold_invalid_record(Tb& tb, Driver& driver, Allocator& allocator) {
+  tb.mem.b_gate = ~0ull;
+  std::vector<Job> jobs{any_invalid_job(tb, allocator)};
+  driver.submit(jobs);
+  tb.check(tb.wait_for([&] { return tb.mem.response_waiting(); }, 5000),
+           "INVALID job wrote no record");
+}
+
+void wait_comp_wr(Tb& tb, uint32_t count, uint64_t limit) {
+  tb.check(tb.wait_for([&] { return tb.axil.rd(ALY_REG_COMP_WR) == (count & 127); }, limit),
+           format("COMP_WR did not reach %u", count & 127));
+}
+
+// Check the oldest pending job's record without writing COMP_RD.
+void check_oldest(Tb& tb, Driver& driver) {
+  const Job job = driver.pending.front();
+  const unsigned slot = driver.comp_rd & 63;
+  uint32_t record[8];
+  for (int w = 0; w < 8; ++w) record[w] = tb.mem.word(driver.comp_base + 32 * slot + 4 * w);
+  driver.check_job(job, record);
+  driver.pending.pop_front();
+  tb.mem.fill(driver.comp_base + 32 * slot, 32, 0xEE);
+  driver.comp_rd = (driver.comp_rd + 1) & 127;
+  ++driver.checked;
+}
+
+void drop_hooks(Tb& tb) {
+  tb.mem.write_resp_hooks.clear();
+  tb.mem.read_beat_hooks.clear();
+  tb.mem.write_address_hooks.clear();
+  tb.mem.write_beat_hooks.clear();
+  tb.cycle_hooks.clear();
+}
+
+}  // namespace
+
+// The first AXI4-Lite handshake after reset, with the request presented from
+// the first edge, completes on exactly the third edge after rst_n rises
+void test_rule_first_handshake(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  tb.axil.idle_max = 0;
+  int count[3] = {0, 0, 0};
+  for (int round = 0; round < 30; ++round) {
+    // reset from idle or with a request in flight
+    if (tb.chance(50)) {
+      if (tb.chance(60)) tb.axil.start_write(ALY_REG_NOISE_FLOOR, (uint32_t)tb.rng() & 0xFFFFFF);
+      if (tb.chance(60)) tb.axil.start_read(ALY_REG_ID);
+    }
+    tb.step((int)tb.uniform(0, 4));
+    tb.assert_reset();
+    tb.step((int)tb.uniform(1, 12));
+    tb.release_reset();
+    const uint64_t released = tb.cycle;
+
+    // present a write, a read or both from the first edge
+    const int kind = round % 3;
+    const uint32_t idle = (uint32_t)tb.uniform(1, 0xFFFF);
+    if (kind != 1) tb.axil.start_write(ALY_REG_PM_IDLE, idle);
+    if (kind != 0) tb.axil.start_read(ALY_REG_NOISE_FLOOR);
+    finish_accesses(tb);
+    if (kind != 1) {
+      const uint64_t aw = tb.axil.write_accept_cycle() - released + 1;
+      const uint64_t w = tb.axil.write_data_cycle() - released + 1;
+      tb.check(aw == 3 && w == 3,
+               format("first write after reset: AW on edge %llu and W on edge %llu after rst_n "
+                      "rose, expected the third",
+                      (unsigned long long)aw, (unsigned long long)w));
+      tb.check(tb.axil.write_resp() == AxilMaster::RESP_OKAY, "first write after reset refused");
+      ++count[0];
+    }
+    if (kind != 0) {
+      const uint64_t ar = tb.axil.read_accept_cycle() - released + 1;
+      tb.check(ar == 3, format("first read after reset: AR on edge %llu after rst_n rose, "
+                               "expected the third",
+                               (unsigned long long)ar));
+      tb.check(tb.axil.read_resp() == AxilMaster::RESP_OKAY &&
+                   tb.axil.read_data() == 0x00E20001u,
+               format("first read after reset gave 0x%08x", tb.axil.read_data()));
+      ++count[1];
+    }
+    if (kind == 2) ++count[2];
+    const uint32_t seen = tb.axil.rd(ALY_REG_PM_IDLE);
+    tb.check(seen == (kind != 1 ? idle : 16u), format("PM_IDLE reads %u after the first write", seen));
+  }
+  tb.note(format("first handshakes on the third edge: %d writes, %d reads, %d of them together",
+                 count[0], count[1], count[2]));
+}
+
+// PM_IDLE 0 closes an idle gate on the same edge as PM_IDLE 1, and every
+// further idle cycle delays the close by one edge
+void test_rule_pm_idle_zero(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  tb.axil.idle_max = 0;
+  // The DFT-spread pair is not fed, so it closes without waiting for PM_IDLE.
+  const uint32_t mask = present_gates(tb.build) & ~PAIR_GATES;
+  Boundary closed[4];
+  std::vector<std::pair<int, int>> rounds;
+  for (int pass = 0; pass < 2; ++pass)
+    for (int idle = 0; idle < 4; ++idle)
+      for (int gap = 0; gap <= 12; ++gap) rounds.emplace_back(idle, gap);
+  std::shuffle(rounds.begin(), rounds.end(), tb.rng);
+
+  for (const auto& round : rounds) {
+    // every gate open with GATE_EN clear
+    tb.axil.wr(ALY_REG_PM_IDLE, (uint32_t)round.first);
+    tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_ENGINES_ALL);
+    tb.step(8);
+    const uint32_t open = tb.axil.rd(ALY_REG_PM_STATUS);
+    tb.check((ALY_PM_STATUS_GATES(open) & mask) == mask,
+             format("PM_STATUS 0x%08x with GATE_EN clear, gates 0x%03x must be open", open, mask));
+
+    // set GATE_EN and read PM_STATUS at a swept offset
+    uint32_t pm = 0;
+    const int64_t offset = write_then_read(tb, ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ALL,
+                                           round.second, ALY_REG_PM_STATUS, &pm);
+    const uint32_t gates = ALY_PM_STATUS_GATES(pm) & mask;
+    tb.check(gates == mask || gates == 0,
+             format("PM_STATUS 0x%08x %lld cycles after GATE_EN was set with PM_IDLE %d: idle "
+                    "gates 0x%03x must close together",
+                    pm, (long long)offset, round.first, mask));
+    closed[round.first].add(offset, gates == 0);
+  }
+
+  int64_t edge[4];
+  for (int idle = 0; idle < 4; ++idle) {
+    edge[idle] = closed[idle].edge(tb, format("gates closing with PM_IDLE %d", idle).c_str());
+    tb.note(format("PM_IDLE %d: first read with the gates closed %lld cycles after the GATE_EN "
+                   "write",
+                   idle, (long long)edge[idle]));
+  }
+  tb.check(edge[0] == edge[1],
+           format("gates close %lld cycles after GATE_EN with PM_IDLE 0 and %lld with PM_IDLE 1",
+                  (long long)edge[0], (long long)edge[1]));
+  for (int idle = 2; idle < 4; ++idle)
+    tb.check(edge[idle] == edge[1] + idle - 1,
+             format("gates close %lld cycles after GATE_EN with PM_IDLE %d and %lld with PM_IDLE 1",
+                    (long long)edge[idle], idle, (long long)edge[1]));
+}
+
+// LOAD_HIGH follows an INPUT_CREDIT change on the 2nd edge and a job start
+// on the 7th edge after RING_HEAD advances
+void test_rule_load_high_edges(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 5);
+  tb.axil.idle_max = 0;
+  Driver driver(tb, random_comp_base(tb));
+  driver.start(false);
+  Allocator allocator(0x10000000u);
+
+  // A load above 256 sets LOAD_HIGH and a load below 256 clears it.
+  tb.axil.wr(ALY_REG_PM_THRESH, ALY_PM_THRESH(1, 1));
+  tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
+  auto load_high = [&] { return (tb.axil.rd(ALY_REG_PM_STATUS) & ALY_PM_STATUS_LOAD_HIGH) != 0; };
+  auto wait_low = [&](const char* when) {
+    tb.check(tb.wait_for([&] { return !load_high(); }, 2000),
+             format("LOAD_HIGH still set %s", when));
+  };
+
+  // credit of 65 records, a load of 260
+  Boundary credit, credit_load;
+  for (int round = 0; round < 32; ++round) {
+    idle_abort(tb);
+    wait_low("after the credit was cleared");
+    const bool read_credit = round < 16;
+    uint32_t seen = 0;
+    const int64_t offset =
+        write_then_read(tb, ALY_REG_INPUT_CREDIT, 65, round % 8,
+                        read_credit ? ALY_REG_INPUT_CREDIT : ALY_REG_PM_STATUS, &seen);
+    if (read_credit) {
+      tb.check(seen == 0 || seen == 65, format("INPUT_CREDIT reads %u", seen));
+      credit.add(offset, seen == 65);
+    } else {
+      credit_load.add(offset, seen & ALY_PM_STATUS_LOAD_HIGH);
+    }
+  }
+  idle_abort(tb);
+  const int64_t credit_edge = credit.edge(tb, "INPUT_CREDIT after its write");
+  const int64_t credit_load_edge = credit_load.edge(tb, "LOAD_HIGH after an INPUT_CREDIT write");
+  tb.note(format("first read with the new credit %lld cycles after the write, with LOAD_HIGH %lld",
+                 (long long)credit_edge, (long long)credit_load_edge));
+  tb.check(credit_load_edge - credit_edge == 2,
+           format("LOAD_HIGH changed %lld edges after INPUT_CREDIT, expected 2",
+                  (long long)(credit_load_edge - credit_edge)));
+
+  // a K-best job of 768 engine cycles, far from its first RE
+  RandomJobOptions options;
+  auto load_job = [&] {
+    JobSpec spec = random_spec(tb, options);
+    spec.dfts = false;
+    spec.paced = false;
+    spec.linear = false;
+    spec.two_cw = false;
+    spec.layers = tb.build.layers;
+    spec.kbest = ALY_KBEST_8;
+    spec.prb = 16;
+    spec.symbols = 1;
+    return make_job(tb, allocator, spec, 0);
+  };
+  auto run_one = [&](int gap, bool read_head, uint32_t* seen) {
+    Job job = load_job();
+    driver.submit(job);
+    wait_low("with the job in the ring");
+    const int64_t offset = write_then_read(tb, ALY_REG_CTRL, ALY_CTRL_ENABLE, gap,
+                                           read_head ? ALY_REG_RING_HEAD : ALY_REG_PM_STATUS, seen);
+    driver.run_until_idle(400000);
+    tb.axil.wr(ALY_REG_CTRL, 0);
+    wait_low("after the record");
+    return offset;
+  };
+
+  // find the start roughly, then sweep around it
+  int64_t coarse = -1;
+  {
+    Job job = load_job();
+    driver.submit(job);
+    const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+    const uint64_t enabled = write_taken(tb);
+    tb.check(tb.wait_for([&] { return tb.axil.rd(ALY_REG_RING_HEAD) != head; }, 200),
+             "job not started");
+    coarse = (int64_t)(tb.axil.read_accept_cycle() - enabled);
+    driver.run_until_idle(400000);
+    tb.axil.wr(ALY_REG_CTRL, 0);
+    wait_low("after the record");
+  }
+  Boundary head, start_load;
+  for (int pass = 0; pass < 2; ++pass) {
+    for (int64_t gap = std::max<int64_t>(0, coarse - 4); gap <= coarse + 12; ++gap) {
+      const uint32_t before = tb.axil.rd(ALY_REG_RING_HEAD);
+      uint32_t seen = 0;
+      const bool read_head = pass == 0;
+      const int64_t offset = run_one((int)gap, read_head, &seen);
+      if (read_head)
+        head.add(offset, seen != before);
+      else
+        start_load.add(offset, seen & ALY_PM_STATUS_LOAD_HIGH);
+    }
+  }
+  const int64_t head_edge = head.edge(tb, "RING_HEAD after the ENABLE write");
+  const int64_t load_edge = start_load.edge(tb, "LOAD_HIGH after the ENABLE write");
+  tb.note(format("first read with RING_HEAD advanced %lld cycles after ENABLE, with LOAD_HIGH %lld",
+                 (long long)head_edge, (long long)load_edge));
+  tb.check(load_edge - head_edge == 7,
+           format("LOAD_HIGH reflected the job start %lld edges after RING_HEAD advanced, "
+                  "expected 7",
+                  (long long)(load_edge - head_edge)));
+  report(tb, driver);
+}
+
+// An INPUT_CREDIT write in the cycle an abort completes sets the credit to
+// the written value. The abort is held by an in-flight job's record, and the
+// credit clear is timed from that record's B response.
+void test_rule_abort_credit(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 0);
+  tb.mem.b_latency_min = tb.mem.b_latency_max = 1;
+  tb.axil.idle_max = 0;
+  Driver driver(tb, random_comp_base(tb));
+  driver.start();
+  Allocator allocator(0x10000000u);
+  uint64_t record_cycle = 0;
+  tb.mem.write_resp_hooks.push_back([&](uint32_t address, int, int, uint64_t cycle) {
+    if (address >= driver.comp_base && address - driver.comp_base < 64 * 32) record_cycle = cycle;
+  });
+
+  const uint32_t loaded = (uint32_t)tb.uniform(1000, 9000);
+  auto arm = [&] {
+    hold_invalid_record(tb, driver, allocator);
+    tb.axil.wr(ALY_REG_INPUT_CREDIT, loaded);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
+    tb.check(tb.axil.rd(ALY_REG_STATUS) & ALY_STATUS_ABORTING, "abort not in progress");
+    record_cycle = 0;
+    tb.mem.b_gate = tb.cycle + 20;
+    return tb.mem.b_gate;
+  };
+  auto settle = [&] {
+    tb.check(tb.wait_for([&] { return abort_done(tb); }, 5000), "ABORT_DONE not set");
+    tb.check(record_cycle != 0, "record B response not seen");
+  };
+  auto tidy = [&] {
+    driver.service();
+    tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
+    idle_abort(tb);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  };
+
+  // the clear, from reads of INPUT_CREDIT polled after the record
+  int64_t coarse = 0;
+  {
+    const uint64_t release = arm();
+    step_to(tb, release);
+    uint32_t credit = loaded;
+    while (credit != 0 && tb.cycle < release + 500) credit = tb.axil.rd(ALY_REG_INPUT_CREDIT);
+    tb.check(credit == 0, "credit not cleared by the abort");
+    coarse = (int64_t)tb.axil.read_accept_cycle() - (int64_t)record_cycle;
+    settle();
+    tidy();
+  }
+  Boundary clear;
+  for (int round = 0; round < 24; ++round) {
+    const int64_t gap = std::max<int64_t>(0, coarse - 5 + round % 8);
+    const uint64_t release = arm();
+    step_to(tb, release + gap);
+    tb.axil.start_read(ALY_REG_INPUT_CREDIT);
+    finish_accesses(tb);
+    const uint32_t credit = tb.axil.read_data();
+    const uint64_t accepted = tb.axil.read_accept_cycle();
+    settle();
+    const int64_t offset = (int64_t)accepted - (int64_t)record_cycle;
+    tb.check(credit == loaded || credit == 0,
+             format("INPUT_CREDIT reads %u during the abort, loaded %u", credit, loaded));
+    clear.add(offset, credit == 0);
+    tidy();
+  }
+  // the clear acts on the edge that ends cycle B + latency
+  const int64_t latency = clear.edge(tb, "credit clear after the record B response") - 1;
+  tb.note(format("the abort clears the credit on the edge that ends the cycle %lld after the "
+                 "record's B response",
+                 (long long)latency));
+
+  // credit writes swept around that cycle
+  int met = 0, before = 0, after = 0;
+  for (int round = 0; round < 36; ++round) {
+    const int64_t shift = (int64_t)tb.uniform(0, 6) - 3;
+    const uint32_t written = (uint32_t)tb.uniform(1, 5000);
+    const uint64_t release = arm();
+    step_to(tb, (uint64_t)std::max<int64_t>((int64_t)tb.cycle, (int64_t)release + latency + shift));
+    tb.axil.start_write(ALY_REG_INPUT_CREDIT, written);
+    finish_accesses(tb);
+    const uint64_t taken = write_taken(tb);
+    settle();
+    const int64_t skew = (int64_t)taken - (int64_t)record_cycle - latency;
+    const uint32_t credit = tb.axil.rd(ALY_REG_INPUT_CREDIT);
+    const uint32_t expected = skew < 0 ? 0 : written;
+    tb.check(credit == expected,
+             format("INPUT_CREDIT write of %u taken %lld cycles from the cycle the abort "
+                    "completed, with %u credit loaded: INPUT_CREDIT %u, expected %u",
+                    written, (long long)skew, loaded, credit, expected));
+    if (skew == 0) ++met;
+    (skew < 0 ? before : after) += skew != 0;
+    tidy();
+  }
+  tb.note(format("%d credit writes in the cycle the abort completed, %d before it, %d after it",
+                 met, before, after));
+  tb.check(met > 0, "no credit write met the completion of an abort");
+  report(tb, driver);
+}
+
+// A COMP_RD write that frees the 64th completion slot cannot start the job
+// it unblocks in its own cycle. A read one cycle after the write must still
+// show the old JOB_SEQ, and the start must follow the COMP_RD write no
+// sooner than it follows an ENABLE write, the reference whose start check
+// sees the new value from the next cycle.
+void test_rule_comp_rd_start(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 0);
+  tb.mem.b_latency_min = tb.mem.b_latency_max = 1;
+  tb.axil.idle_max = 0;
+  Driver driver(tb, random_comp_base(tb));
+  driver.start();
+  Allocator allocator(0x10000000u);
+
+  // take every completion slot
+  std::vector<Job> jobs;
+  for (int i = 0; i < 64; ++i) jobs.push_back(any_invalid_job(tb, allocator));
+  driver.submit(jobs);
+  wait_comp_wr(tb, 64, 20000);
+  tb.note("64 records written and none consumed");
+
+  Boundary by_comp_rd, by_enable;
+  std::vector<std::pair<bool, int>> rounds;
+  for (int pass = 0; pass < 2; ++pass)
+    for (int gap = 0; gap <= 18; ++gap) {
+      rounds.emplace_back(true, gap);
+      rounds.emplace_back(false, gap);
+    }
+  std::shuffle(rounds.begin(), rounds.end(), tb.rng);
+  std::map<int64_t, int> comp_rd_offsets;
+  for (const auto& round : rounds) {
+    const bool comp_rd_last = round.first;
+
+    // one more job, held back by the slot count
+    std::vector<Job> one{any_invalid_job(tb, allocator)};
+    driver.submit(one);
+    const uint32_t seq = driver.next_seq - 1;
+    tb.step(40);
+    tb.check(tb.axil.rd(ALY_REG_JOB_SEQ) == seq,
+             format("job seq %u started with 64 completion slots taken", seq));
+
+    // free one slot with ENABLE set, or free it first and then set ENABLE
+    check_oldest(tb, driver);
+    uint32_t seen = 0;
+    int64_t offset = 0;
+    if (comp_rd_last) {
+      offset = write_then_read(tb, ALY_REG_COMP_RD, driver.comp_rd, round.second,
+                               ALY_REG_JOB_SEQ, &seen);
+    } else {
+      tb.axil.wr(ALY_REG_CTRL, 0);
+      tb.axil.wr(ALY_REG_COMP_RD, driver.comp_rd);
+      tb.step(40);
+      tb.check(tb.axil.rd(ALY_REG_JOB_SEQ) == seq,
+               format("job seq %u started with ENABLE clear", seq));
+      offset = write_then_read(tb, ALY_REG_CTRL, ALY_CTRL_ENABLE, round.second, ALY_REG_JOB_SEQ,
+                               &seen);
+    }
+    tb.check(seen == seq || seen == seq + 1,
+             format("JOB_SEQ %u after the write, expected %u or %u", seen, seq, seq + 1));
+    const bool started = seen == seq + 1;
+    if (comp_rd_last) {
+      tb.check(!started || offset >= 2,
+               format("JOB_SEQ read %lld cycles after the COMP_RD write that freed a slot shows "
+                      "the job started: the start check used the new COMP_RD in the cycle of "
+                      "the write",
+                      (long long)offset));
+      by_comp_rd.add(offset, started);
+      ++comp_rd_offsets[offset];
+    } else {
+      by_enable.add(offset, started);
+    }
+    wait_comp_wr(tb, seq + 1, 5000);
+  }
+  const int64_t enable_edge = by_enable.edge(tb, "JOB_SEQ after the ENABLE write");
+  const int64_t comp_rd_edge = by_comp_rd.edge(tb, "JOB_SEQ after the COMP_RD write");
+  const int tested = comp_rd_offsets[enable_edge - 1];
+  tb.note(format("first read with the job started %lld cycles after the ENABLE write and %lld "
+                 "after the COMP_RD write; %d COMP_RD rounds read at offset %lld, where a start "
+                 "checked with the new COMP_RD in the cycle of the write would show",
+                 (long long)enable_edge, (long long)comp_rd_edge, tested,
+                 (long long)(enable_edge - 1)));
+  tb.check(comp_rd_edge >= enable_edge,
+           format("the job started %lld cycles after the COMP_RD write and %lld after an ENABLE "
+                  "write: the start check took the new COMP_RD in the cycle of the write",
+                  (long long)comp_rd_edge, (long long)enable_edge));
+  tb.check(tested > 0, "no read was placed where an early start would show");
+  driver.service();
+  tb.check(driver.pending.empty(), "records missing");
+  report(tb, driver);
+}
+
+// Ring words written while their entry is between head and tail: with
+// ENABLE clear the job follows the new words, and with ENABLE written just
+// before them each word of the copy is either the old or the new one
+void test_rule_ring_overwrite(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  tb.axil.idle_max = 0;
+  Driver driver(tb, random_comp_base(tb));
+  watch_done_order(tb, driver);
+  driver.start(false);
+  Allocator allocator(0x10000000u);
+  RandomJobOptions options;
+  options.prb_max = 3;
+  options.symbols_max = 2;
+  auto small_job = [&] {
+    JobSpec spec = random_spec(tb, options);
+    spec.dfts = false;
+    spec.paced = false;
+    spec.scale = 0x10;
+    return make_job(tb, allocator, spec, 0);
+  };
+  auto rewrite = [](std::array<uint32_t, 8> desc, uint32_t scale, uint32_t tag) {
+    desc[0] = (desc[0] & ~ALY_D0_SCALE(0xFF)) | ALY_D0_SCALE(scale);
+    desc[1] = (desc[1] & ~ALY_D1_TAG(0xFFFF)) | ALY_D1_TAG(tag);
+    return desc;
+  };
+
+  // ENABLE clear: the copy must follow the words written last
+  for (int round = 0; round < 6; ++round) {
+    Job job = small_job();
+    driver.submit(job);
+    Job& queued = driver.pending.back();
+    tb.check((tb.axil.rd(ALY_REG_RING_HEAD) & 63) == queued.slot,
+             format("entry %u not between head and tail", queued.slot));
+    const uint32_t scale = (uint32_t)tb.uniform(0x04, 0x30);
+    const uint16_t tag = (uint16_t)(queued.spec.tag ^ 0x5A5A);
+    queued.desc = rewrite(queued.desc, scale, tag);
+    queued.spec.scale = (int)scale;
+    queued.spec.tag = tag;
+    for (int w : {1, 0}) tb.axil.wr(ALY_RING_WORD(queued.slot, w), queued.desc[w]);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+    driver.run_until_idle(400000);
+    tb.axil.wr(ALY_REG_CTRL, 0);
+  }
+  tb.note(format("%d jobs followed ring words rewritten before ENABLE", driver.checked));
+
+  // Two jobs queued and ENABLE written, then the second job's words at a
+  // swept gap. At most one job starts every 8 cycles, so the second copy
+  // comes well after the ENABLE write.
+  int outcomes[2][2] = {{0, 0}, {0, 0}};  // by word, old or new
+  int mixed = 0;
+  for (int round = 0; round < 24; ++round) {
+    const int gap = round % 12;
+    std::vector<Job> pair{small_job(), small_job()};
+    const auto old_desc = pair[1].desc;
+    const uint16_t new_tag = (uint16_t)(pair[1].spec.tag ^ 0xA5A5);
+    const auto new_desc = rewrite(old_desc, 0x05, new_tag);
+    driver.submit(pair);
+    const Job queued = driver.pending.back();
+    driver.pending.pop_back();
+    const int first = (int)tb.uniform(0, 1);
+    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+    tb.step(gap);
+    for (int w : {first, 1 - first}) tb.axil.wr(ALY_RING_WORD(queued.slot, w), new_desc[w]);
+
+    // the record and streams against every mix of the two words
+    wait_comp_wr(tb, queued.seq + 1, 400000);
+    tb.check(driver.service(1) == 1, "record of the first job missing");
+    uint32_t record[8];
+    const uint32_t at = driver.comp_base + 32 * (queued.seq & 63);
+    for (int w = 0; w < 8; ++w) record[w] = tb.mem.word(at + 4 * w);
+    int matches = 0, word0 = 0, word1 = 0;
+    for (int mix = 0; mix < 4; ++mix) {
+      auto desc = old_desc;
+      if (mix & 1) desc[0] = new_desc[0];
+      if (mix & 2) desc[1] = new_desc[1];
+      const auto result = aly_model::run_job(
+          model_build(tb.build), driver.registers, desc, queued.seq, queued.slot,
+          [&tb](uint32_t address) { return tb.mem.byte(address); },
+          [](uint32_t) { return false; });
+      bool same = true;
+      for (int w = 0; w < 8; ++w) same &= record[w] == result.record[w];
+      for (int c = 0; c < (queued.spec.two_cw ? 2 : 1) && same; ++c) {
+        const uint32_t base = queued.desc[ALY_DESC_LLR_BASE0 + c];
+        for (uint32_t i = 0; i < llr_stream_bytes(queued.spec, c) && same; ++i)
+          same = tb.mem.byte(base + i) == (uint8_t)result.llr[c][i];
+      }
+      if (same) {
+        ++matches;
+        word0 = mix & 1;
+        word1 = (mix >> 1) & 1;
+      }
+    }
+    tb.check(matches == 1,
+             format("job seq %u with ring words 0 and 1 rewritten %d cycles after ENABLE: %d "
+                    "mixes of the old and new words match its record (0x%08x) and LLRs",
+                    queued.seq, gap, matches, record[0]));
+    ++outcomes[0][word0];
+    ++outcomes[1][word1];
+    mixed += word0 != word1;
+    driver.comp_rd = (driver.comp_rd + 1) & 127;
+    tb.axil.wr(ALY_REG_COMP_RD, driver.comp_rd);
+    tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_DONE | ALY_IRQ_ERROR);
+    tb.axil.wr(ALY_REG_CTRL, 0);
+  }
+  tb.note(format("words rewritten after ENABLE: word 0 old %d new %d, word 1 old %d new %d, "
+                 "%d copies mixed",
+                 outcomes[0][0], outcomes[0][1], outcomes[1][0], outcomes[1][1], mixed));
+  tb.check(outcomes[0][0] + outcomes[1][0] > 0 && outcomes[0][1] + outcomes[1][1] > 0,
+           "the rewrites never straddled the copy: every word was old, or every word new");
+  report(tb, driver);
+}
+
+// With both staging buffers empty at the start of a job, the first channel
+// burst must be issued before any RE burst presented once the header has
+// had time to arrive
+void test_rule_channel_priority(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 0);
+  tb.mem.read_latency_min = 1;
+  tb.mem.read_latency_max = 4;
+  // Withhold ARREADY, and every other ready and valid of the memory, on most
+  // cycles, so that RE requests queue up behind the port.
+  tb.mem.wait_percent = 85;
+  Driver driver(tb, random_comp_base(tb));
+  watch_read_order(tb, driver);
+  driver.start();
+  Allocator allocator(0x10000000u);
+
+  // every AR on the cycle it is first presented
+  struct Presented {
+    uint64_t cycle;
+    uint32_t address;
+  };
+  auto presented = std::make_shared<std::vector<Presented>>();
+  auto accepted = std::make_shared<std::map<uint32_t, uint64_t>>();
+  auto held = std::make_shared<std::pair<bool, uint32_t>>(false, 0);
+  tb.cycle_hooks.push_back([&tb, presented, accepted, held] {
+    // ARREADY still holds the value of the cycle before this edge
+    if (held->first && tb.dut->m_axi_arready) accepted->emplace(held->second, tb.cycle - 1);
+    const bool valid = tb.dut->m_axi_arvalid;
+    const uint32_t address = tb.dut->m_axi_araddr;
+    if (valid && (!held->first || address != held->second || tb.dut->m_axi_arready))
+      presented->push_back(Presented{tb.cycle, address});
+    *held = {valid, address};
+  });
+  auto arrivals = std::make_shared<std::map<uint32_t, uint64_t>>();
+  tb.mem.read_beat_hooks.push_back([arrivals](uint32_t beat, uint64_t cycle) {
+    arrivals->emplace(beat, cycle);
+  });
+
+  // A channel request can need the header's data. Allow it this many
+  // cycles from the header beat before an RE burst counts against it.
+  const uint64_t slack = 16;
+  int contended = 0;
+  for (int round = 0; round < 6; ++round) {
+    RandomJobOptions options;
+    JobSpec spec = random_spec(tb, options);
+    spec.dfts = false;
+    spec.paced = false;
+    spec.linear = false;
+    spec.two_cw = false;
+    spec.channel_reuse = false;
+    spec.layers = tb.build.layers;
+    spec.kbest = ALY_KBEST_4;
+    spec.gran = ALY_GRAN_12;
+    spec.prb = tb.build.antennas == 8 ? 20 : 40;
+    spec.symbols = 1;
+    Job job = make_job(tb, allocator, spec, 0);
+    presented->clear();
+    accepted->clear();
+    arrivals->clear();
+    driver.submit(job);
+    driver.run_until_idle(2000000);
+
+    const uint32_t header = job.desc[ALY_DESC_RE_BASE];
+    const uint32_t channel = job.desc[ALY_DESC_CH_BASE];
+    const uint32_t channel_bytes = subcarriers(spec) / gran_size(spec.gran) * spec.layers *
+                                   tb.build.record_bytes();
+    auto is_re = [&](uint32_t address) {
+      return address > header && address - header < job.re_bytes_per_symbol;
+    };
+    auto is_channel = [&](uint32_t address) {
+      return address >= channel && address - channel < channel_bytes;
+    };
+    tb.check(arrivals->count(header) != 0, "header beat not read");
+    const uint64_t header_cycle = arrivals->at(header);
+    size_t first_channel = presented->size();
+    for (size_t i = 0; i < presented->size(); ++i)
+      if (is_channel((*presented)[i].address)) {
+        first_channel = i;
+        break;
+      }
+    tb.check(first_channel < presented->size(), "no channel burst seen");
+    const uint64_t channel_cycle = (*presented)[first_channel].cycle;
+    int re_before = 0, re_after = 0, waiting = 0;
+    std::string order;
+    for (size_t i = 0; i < presented->size(); ++i) {
+      const Presented& ar = (*presented)[i];
+      if (order.size() < 40)
+        order += ar.address == header ? 'H' : is_channel(ar.address) ? 'C' : is_re(ar.address) ? 'R' : '-';
+      if (!is_re(ar.address)) continue;
+      if (i > first_channel) {
+        // An RE burst presented right after a channel burst was taken, long
+        // after the header arrived, had waited behind it.
+        const Presented& previous = (*presented)[i - 1];
+        const auto taken = accepted->find(previous.address);
+        if (is_channel(previous.address) && taken != accepted->end() &&
+            ar.cycle <= taken->second + 3 && ar.cycle >= header_cycle + slack)
+          ++waiting;
+        if (is_channel(previous.address) && taken != accepted->end())
+          order += format("(%llu)", (unsigned long long)(ar.cycle - taken->second));
+        ++re_after;
+        continue;
+      }
+      ++re_before;
+      tb.check(ar.cycle < header_cycle + slack,
+               format("RE burst at 0x%08x presented on cycle %llu, %llu cycles after the header "
+                      "beat, ahead of the first channel burst (cycle %llu)",
+                      ar.address, (unsigned long long)ar.cycle,
+                      (unsigned long long)(ar.cycle - header_cycle),
+                      (unsigned long long)channel_cycle));
+    }
+    if (waiting > 0) ++contended;
+    tb.note(format("job %d: header beat on cycle %llu, first channel burst presented on %llu, "
+                   "%d RE bursts before it and %d after, %d of them right behind a channel "
+                   "burst, AR order %s (cycles from a channel burst taken to the next RE)",
+                   round, (unsigned long long)header_cycle, (unsigned long long)channel_cycle,
+                   re_before, re_after, waiting, order.c_str()));
+  }
+  tb.note(format("%d of 6 jobs had an RE burst presented within 3 cycles of a channel burst "
+                 "being taken, %llu or more cycles after the header arrived",
+                 contended, (unsigned long long)slack));
+  tb.check(contended > 0, "RE reads never waited behind a channel read");
+  report(tb, driver);
+}
+
+namespace {
+
+// One bit of IRQ_STATUS set by an event the testbench times, raced against
+// a W1C of that bit. The set and clear latencies are measured on the
+// interrupt output first, and a W1C that meets the set must leave it set.
+struct SetRace {
+  const char* name;
+  uint32_t bit;
+  bool done_pin;
+  std::function<void()> arm;      // event waits for tb.mem.b_gate
+  std::function<void()> tidy;
+};
+
+int race_set_against_clear(Tb& tb, const SetRace& race, uint64_t& event_cycle) {
+  tb.axil.wr(ALY_REG_IRQ_ENABLE, race.bit);
+  auto rise = std::make_shared<uint64_t>(0);
+  auto fall = std::make_shared<uint64_t>(0);
+  const bool done_pin = race.done_pin;
+  auto pin = [&tb, done_pin] { return done_pin ? tb.dut->irq_done != 0 : tb.dut->irq_error != 0; };
+  auto level = std::make_shared<bool>(pin());
+  tb.cycle_hooks.push_back([&tb, rise, fall, level, pin] {
+    if (pin() != *level) *(pin() ? rise : fall) = tb.cycle;
+    *level = pin();
+  });
+
+  // set path from the event
+  race.arm();
+  event_cycle = 0;
+  tb.mem.b_gate = tb.cycle;
+  tb.step(100);
+  tb.check(event_cycle != 0 && *rise > event_cycle,
+           format("%s: the event did not raise the interrupt", race.name));
+  const int64_t set_latency = (int64_t)*rise - (int64_t)event_cycle;
+
+  // clear path from the W1C
+  const uint64_t present = tb.cycle;
+  tb.axil.start_write(ALY_REG_IRQ_STATUS, race.bit);
+  finish_accesses(tb);
+  tb.step(100);
+  const uint64_t accepted = write_taken(tb);
+  tb.check(*fall > accepted, format("%s: W1C did not lower the interrupt", race.name));
+  const int64_t clear_latency = (int64_t)*fall - (int64_t)accepted;
+  const int64_t accept_delay = (int64_t)(accepted - present);
+  race.tidy();
+  tb.note(format("%s: the interrupt rises %lld cycles after the event and falls %lld after a W1C",
+                 race.name, (long long)set_latency, (long long)clear_latency));
+
+  // events released around the W1C
+  int same = 0;
+  std::map<int64_t, int> skews;
+  for (int i = 0; i < 40; ++i) {
+    const int64_t shift = (int64_t)tb.uniform(0, 4) - 2;
+    race.arm();
+    tb.axil.wr(ALY_REG_IRQ_STATUS, race.bit);
+    tb.step(10);
+    event_cycle = 0;
+
+    // release the event and present the W1C so that they meet, shifted
+    const int64_t lead = accept_delay + clear_latency - set_latency + shift;
+    const uint64_t base = tb.cycle + 8;
+    tb.mem.b_gate = base + (uint64_t)std::max<int64_t>(0, lead);
+    step_to(tb, base + (uint64_t)std::max<int64_t>(0, -lead));
+    tb.axil.start_write(ALY_REG_IRQ_STATUS, race.bit);
+    while (tb.axil.write_busy() || event_cycle == 0) tb.step();
+    tb.step(20);
+    const int64_t skew =
+        ((int64_t)event_cycle + set_latency) - ((int64_t)write_taken(tb) + clear_latency);
+    const bool set = tb.axil.rd(ALY_REG_IRQ_STATUS) & race.bit;
+    if (skew == 0) ++same;
+    ++skews[skew];
+    tb.check(set == (skew >= 0),
+             format("%s: event on cycle %llu, W1C on %llu (skew %lld): bit %s", race.name,
+                    (unsigned long long)event_cycle, (unsigned long long)write_taken(tb),
+                    (long long)skew, set ? "set" : "clear"));
+    race.tidy();
+  }
+  tb.cycle_hooks.pop_back();
+  std::string table;
+  for (const auto& entry : skews) table += format(" %lld:%d", (long long)entry.first, entry.second);
+  tb.note(format("%s: %d of 40 events set the bit in the cycle of its W1C, events by skew:%s",
+                 race.name, same, table.c_str()));
+  return same;
+}
+
+// A refused register write sets its error bit. The W1C can follow it only
+// after the register port has answered it, so this measures how close the
+// two come and checks the outcome of each pair.
+void refused_write_race(Tb& tb, const char* name, uint32_t bit, uint32_t address,
+                        const std::function<uint32_t()>& refused_value) {
+  tb.axil.wr(ALY_REG_IRQ_ENABLE, bit);
+  auto rise = std::make_shared<uint64_t>(0);
+  auto fall = std::make_shared<uint64_t>(0);
+  auto level = std::make_shared<bool>(tb.dut->irq_error != 0);
+  tb.cycle_hooks.push_back([&tb, rise, fall, level] {
+    const bool now = tb.dut->irq_error != 0;
+    if (now != *level) *(now ? rise : fall) = tb.cycle;
+    *level = now;
+  });
+  tb.axil.start_write(address, refused_value());
+  finish_accesses(tb);
+  tb.step(50);
+  const uint64_t refused = write_taken(tb);
+  tb.check(*rise > refused, format("%s: refused write did not raise irq_error", name));
+  const int64_t set_latency = (int64_t)(*rise - refused);
+  tb.axil.start_write(ALY_REG_IRQ_STATUS, bit);
+  finish_accesses(tb);
+  tb.step(50);
+  tb.check(*fall > write_taken(tb), format("%s: W1C did not lower irq_error", name));
+  const int64_t clear_latency = (int64_t)(*fall - write_taken(tb));
+
+  int64_t closest = INT64_MIN;
+  int same = 0;
+  for (int i = 0; i < 12; ++i) {
+    tb.axil.start_write(address, refused_value());
+    finish_accesses(tb);
+    const uint64_t first = write_taken(tb);
+    tb.step(i % 4);
+    tb.axil.start_write(ALY_REG_IRQ_STATUS, bit);
+    finish_accesses(tb);
+    const int64_t skew =
+        ((int64_t)first + set_latency) - ((int64_t)write_taken(tb) + clear_latency);
+    closest = std::max(closest, skew);
+    same += skew == 0;
+    tb.step(10);
+    const bool set = tb.axil.rd(ALY_REG_IRQ_STATUS) & bit;
+    tb.check(set == (skew >= 0),
+             format("%s: refused write on cycle %llu, W1C on %llu (skew %lld): bit %s", name,
+                    (unsigned long long)first, (unsigned long long)write_taken(tb),
+                    (long long)skew, set ? "set" : "clear"));
+    if (set) tb.axil.wr(ALY_REG_IRQ_STATUS, bit);
+  }
+  tb.cycle_hooks.pop_back();
+  tb.note(format("%s: set %lld and clear %lld cycles from the write to irq_error; a W1C right "
+                 "behind the refused write comes %lld cycles %s the set, %d of 12 in its cycle",
+                 name, (long long)set_latency, (long long)clear_latency,
+                 (long long)(closest < 0 ? -closest : closest), closest < 0 ? "after" : "before",
+                 same));
+}
+
+}  // namespace
+
+// A W1C in the cycle an event sets ERROR or ABORT_DONE leaves the bit set.
+// RING_ERROR and COMP_ERROR are set by register writes, and how close a W1C
+// can follow is measured.
+void test_rule_irq_set_wins(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 0);
+  tb.mem.b_latency_min = tb.mem.b_latency_max = 1;
+  tb.axil.idle_max = 0;
+  Driver driver(tb, random_comp_base(tb));
+  driver.start();
+  Allocator allocator(0x10000000u);
+  uint64_t event_cycle = 0;
+  tb.mem.write_resp_hooks.push_back([&](uint32_t address, int, int, uint64_t cycle) {
+    if (address >= driver.comp_base && address - driver.comp_base < 64 * 32) event_cycle = cycle;
+  });
+
+  // ERROR with the record of an INVALID job
+  SetRace error{"ERROR", ALY_IRQ_ERROR, false,
+                [&] { hold_invalid_record(tb, driver, allocator); },
+                [&] { driver.service(); }};
+  const int error_met = race_set_against_clear(tb, error, event_cycle);
+
+  // ABORT_DONE when the held record frees the last context
+  SetRace abort{"ABORT_DONE", ALY_IRQ_ABORT_DONE, true,
+                [&] {
+                  hold_invalid_record(tb, driver, allocator);
+                  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);
+                },
+                [&] {
+                  tb.check(tb.wait_for(
+                               [&] { return !(tb.axil.rd(ALY_REG_STATUS) & ALY_STATUS_ABORTING); },
+                               5000),
+                           "abort not completed");
+                  driver.service();
+                  tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
+                  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+                }};
+  const int abort_met = race_set_against_clear(tb, abort, event_cycle);
+  tb.check(error_met > 0 && abort_met > 0,
+           format("set met W1C %d times for ERROR and %d for ABORT_DONE", error_met, abort_met));
+
+  // error bits of refused writes
+  tb.axil.wr(ALY_REG_CTRL, 0);
+  refused_write_race(tb, "RING_ERROR", ALY_IRQ_RING_ERROR, ALY_REG_RING_TAIL, [&] {
+    return (tb.axil.rd(ALY_REG_RING_HEAD) + (uint32_t)tb.uniform(65, 127)) & 127;
+  });
+  refused_write_race(tb, "COMP_ERROR", ALY_IRQ_COMP_ERROR, ALY_REG_COMP_RD, [&] {
+    return (tb.axil.rd(ALY_REG_COMP_WR) + (uint32_t)tb.uniform(1, 63)) & 127;
+  });
+  report(tb, driver);
+}
+
+namespace {
+
+// every output port, in full
+void output_values(const Valy_top* d, std::vector<uint64_t>& v) {
+  v.clear();
+  v.push_back(d->irq_done);
+  v.push_back(d->irq_error);
+  v.push_back(d->s_axil_awready);
+  v.push_back(d->s_axil_wready);
+  v.push_back(d->s_axil_bresp);
+  v.push_back(d->s_axil_bvalid);
+  v.push_back(d->s_axil_arready);
+  v.push_back(d->s_axil_rdata);
+  v.push_back(d->s_axil_rresp);
+  v.push_back(d->s_axil_rvalid);
+  v.push_back(d->m_axi_awid);
+  v.push_back(d->m_axi_awaddr);
+  v.push_back(d->m_axi_awlen);
+  v.push_back(d->m_axi_awsize);
+  v.push_back(d->m_axi_awburst);
+  v.push_back(d->m_axi_awlock);
+  v.push_back(d->m_axi_awcache);
+  v.push_back(d->m_axi_awprot);
+  v.push_back(d->m_axi_awqos);
+  v.push_back(d->m_axi_awvalid);
+  for (int w = 0; w < 8; ++w) v.push_back(d->m_axi_wdata[w]);
+  v.push_back(d->m_axi_wstrb);
+  v.push_back(d->m_axi_wlast);
+  v.push_back(d->m_axi_wvalid);
+  v.push_back(d->m_axi_bready);
+  v.push_back(d->m_axi_arid);
+  v.push_back(d->m_axi_araddr);
+  v.push_back(d->m_axi_arlen);
+  v.push_back(d->m_axi_arsize);
+  v.push_back(d->m_axi_arburst);
+  v.push_back(d->m_axi_arlock);
+  v.push_back(d->m_axi_arcache);
+  v.push_back(d->m_axi_arprot);
+  v.push_back(d->m_axi_arqos);
+  v.push_back(d->m_axi_arvalid);
+  v.push_back(d->m_axi_rready);
+}
+
+const char* const OUTPUT_NAMES[] = {
+    "irq_done",       "irq_error",      "s_axil_awready", "s_axil_wready",  "s_axil_bresp",
+    "s_axil_bvalid",  "s_axil_arready", "s_axil_rdata",   "s_axil_rresp",   "s_axil_rvalid",
+    "m_axi_awid",     "m_axi_awaddr",   "m_axi_awlen",    "m_axi_awsize",   "m_axi_awburst",
+    "m_axi_awlock",   "m_axi_awcache",  "m_axi_awprot",   "m_axi_awqos",    "m_axi_awvalid",
+    "m_axi_wdata[0]", "m_axi_wdata[1]", "m_axi_wdata[2]", "m_axi_wdata[3]", "m_axi_wdata[4]",
+    "m_axi_wdata[5]", "m_axi_wdata[6]", "m_axi_wdata[7]", "m_axi_wstrb",    "m_axi_wlast",
+    "m_axi_wvalid",   "m_axi_bready",   "m_axi_arid",     "m_axi_araddr",   "m_axi_arlen",
+    "m_axi_arsize",   "m_axi_arburst",  "m_axi_arlock",   "m_axi_arcache",  "m_axi_arprot",
+    "m_axi_arqos",    "m_axi_arvalid",  "m_axi_rready"};
+
+// every input port except clk, rst_n and test_en
+struct Inputs {
+  uint32_t axil[11];
+  uint32_t axi[10];
+  uint32_t rdata[8];
+};
+
+Inputs save_inputs(const Valy_top* d) {
+  Inputs in;
+  in.axil[0] = d->s_axil_awaddr;
+  in.axil[1] = d->s_axil_awprot;
+  in.axil[2] = d->s_axil_awvalid;
+  in.axil[3] = d->s_axil_wdata;
+  in.axil[4] = d->s_axil_wstrb;
+  in.axil[5] = d->s_axil_wvalid;
+  in.axil[6] = d->s_axil_bready;
+  in.axil[7] = d->s_axil_araddr;
+  in.axil[8] = d->s_axil_arprot;
+  in.axil[9] = d->s_axil_arvalid;
+  in.axil[10] = d->s_axil_rready;
+  in.axi[0] = d->m_axi_awready;
+  in.axi[1] = d->m_axi_wready;
+  in.axi[2] = d->m_axi_bid;
+  in.axi[3] = d->m_axi_bresp;
+  in.axi[4] = d->m_axi_bvalid;
+  in.axi[5] = d->m_axi_arready;
+  in.axi[6] = d->m_axi_rid;
+  in.axi[7] = d->m_axi_rresp;
+  in.axi[8] = d->m_axi_rlast;
+  in.axi[9] = d->m_axi_rvalid;
+  for (int w = 0; w < 8; ++w) in.rdata[w] = d->m_axi_rdata[w];
+  return in;
+}
+
+void load_inputs(Valy_top* d, const Inputs& in) {
+  d->s_axil_awaddr = in.axil[0] & 0xFFF;
+  d->s_axil_awprot = in.axil[1] & 7;
+  d->s_axil_awvalid = in.axil[2] & 1;
+  d->s_axil_wdata = in.axil[3];
+  d->s_axil_wstrb = in.axil[4] & 0xF;
+  d->s_axil_wvalid = in.axil[5] & 1;
+  d->s_axil_bready = in.axil[6] & 1;
+  d->s_axil_araddr = in.axil[7] & 0xFFF;
+  d->s_axil_arprot = in.axil[8] & 7;
+  d->s_axil_arvalid = in.axil[9] & 1;
+  d->s_axil_rready = in.axil[10] & 1;
+  d->m_axi_awready = in.axi[0] & 1;
+  d->m_axi_wready = in.axi[1] & 1;
+  d->m_axi_bid = in.axi[2] & 0xF;
+  d->m_axi_bresp = in.axi[3] & 3;
+  d->m_axi_bvalid = in.axi[4] & 1;
+  d->m_axi_arready = in.axi[5] & 1;
+  d->m_axi_rid = in.axi[6] & 0xF;
+  d->m_axi_rresp = in.axi[7] & 3;
+  d->m_axi_rlast = in.axi[8] & 1;
+  d->m_axi_rvalid = in.axi[9] & 1;
+  for (int w = 0; w < 8; ++w) d->m_axi_rdata[w] = in.rdata[w];
+}
+
+}  // namespace
+
+// No output follows an input without a clock edge. After every rising edge
+// the inputs are replaced by random values, the model is evaluated with the
+// clock held high, and every output must keep its value.
+void test_rule_outputs_registered(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, 10);
+  Driver driver(tb, random_comp_base(tb));
+  watch_done_order(tb, driver);
+  driver.start();
+  Allocator allocator(0x10000000u);
+
+  uint64_t probes = 0;
+  std::map<std::string, uint64_t> active;
+  std::vector<uint64_t> before, after;
+  std::mt19937_64 noise(tb.options.seed * 7919 + 3);
+  tb.cycle_hooks.push_back([&] {
+    Valy_top* d = tb.dut.get();
+    output_values(d, before);
+    const Inputs kept = save_inputs(d);
+    for (int trial = 0; trial < 2; ++trial) {
+      Inputs random;
+      for (auto& value : random.axil) value = (uint32_t)noise();
+      for (auto& value : random.axi) value = (uint32_t)noise();
+      for (auto& value : random.rdata) value = (uint32_t)noise();
+      load_inputs(d, random);
+      d->eval();
+      output_values(d, after);
+      ++probes;
+      for (size_t i = 0; i < before.size(); ++i)
+        if (before[i] != after[i])
+          tb.fail(format("%s changed from 0x%llx to 0x%llx when the inputs changed between "
+                         "edges",
+                         OUTPUT_NAMES[i], (unsigned long long)before[i],
+                         (unsigned long long)after[i]));
+    }
+    load_inputs(d, kept);
+    d->eval();
+    if (d->m_axi_arvalid) ++active["m_axi_arvalid"];
+    if (d->m_axi_wvalid) ++active["m_axi_wvalid"];
+    if (d->m_axi_bready) ++active["m_axi_bready"];
+    if (d->s_axil_rvalid) ++active["s_axil_rvalid"];
+    if (d->s_axil_bvalid) ++active["s_axil_bvalid"];
+    if (d->irq_done) ++active["irq_done"];
+  });
+
+  // random jobs, an abort in flight, then jobs again
+  RandomJobOptions options;
+  options.prb_max = 4;
+  options.symbols_max = 2;
+  options.allow_paced = false;
+  auto jobs = random_jobs(tb, allocator, 6, options);
+  jobs.push_back(any_invalid_job(tb, allocator));
+  run_jobs(tb, driver, jobs, 3, 800000);
+  auto busy = random_jobs(tb, allocator, 3, options);
+  driver.submit(busy);
+  const uint64_t beats = tb.mem.write_beats;
+  tb.check(tb.wait_for([&] { return tb.mem.write_beats > beats; }, 400000), "no LLR written");
+  abort_and_check(tb, driver, allocator, options);
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  auto last = random_jobs(tb, allocator, 3, options);
+  run_jobs(tb, driver, last, 3, 800000);
+  tb.cycle_hooks.pop_back();
+
+  std::string seen;
+  for (const auto& entry : active)
+    seen += format(" %s %llu", entry.first.c_str(), (unsigned long long)entry.second);
+  tb.note(format("%llu input changes between edges, cycles with outputs high:%s",
+                 (unsigned long long)probes, seen.c_str()));
+  tb.check(active.size() == 6, "an output group never went high, so its probe saw no traffic");
+  report(tb, driver);
+}
+
+namespace {
+
+// VALID, LAST and interrupt outputs, the handshakes of the READY outputs,
+// and the payloads that a VALID qualifies, for one cycle
+struct PortSample {
+  uint32_t flags;
+  uint64_t payload;
+  bool operator!=(const PortSample& other) const {
+    return flags != other.flags || payload != other.payload;
+  }
+};
+
+void mix(uint64_t& hash, uint64_t value) {
+  hash ^= value;
+  hash *= 0x100000001B3ull;
+}
+
+PortSample sample_ports(const Valy_top* d) {
+  PortSample s;
+  s.flags = d->irq_done | d->irq_error << 1 | d->s_axil_bvalid << 4 | d->s_axil_rvalid << 6 |
+            d->m_axi_awvalid << 7 | d->m_axi_wvalid << 8 | d->m_axi_arvalid << 10 |
+            (d->m_axi_wvalid && d->m_axi_wlast) << 12;
+  uint64_t h = 0xCBF29CE484222325ull;
+  if (d->s_axil_bvalid) mix(h, d->s_axil_bresp);
+  if (d->s_axil_rvalid) {
+    mix(h, d->s_axil_rdata);
+    mix(h, d->s_axil_rresp);
+  }
+  if (d->m_axi_awvalid) {
+    for (uint64_t field : {(uint64_t)d->m_axi_awaddr, (uint64_t)d->m_axi_awlen,
+                           (uint64_t)d->m_axi_awid, (uint64_t)d->m_axi_awsize,
+                           (uint64_t)d->m_axi_awburst, (uint64_t)d->m_axi_awlock,
+                           (uint64_t)d->m_axi_awcache, (uint64_t)d->m_axi_awprot,
+                           (uint64_t)d->m_axi_awqos})
+      mix(h, field);
+  }
+  if (d->m_axi_arvalid) {
+    for (uint64_t field : {(uint64_t)d->m_axi_araddr, (uint64_t)d->m_axi_arlen,
+                           (uint64_t)d->m_axi_arid, (uint64_t)d->m_axi_arsize,
+                           (uint64_t)d->m_axi_arburst, (uint64_t)d->m_axi_arlock,
+                           (uint64_t)d->m_axi_arcache, (uint64_t)d->m_axi_arprot,
+                           (uint64_t)d->m_axi_arqos})
+      mix(h, field);
+  }
+  if (d->m_axi_wvalid) {
+    mix(h, d->m_axi_wstrb);
+    for (int b = 0; b < 32; ++b)
+      if (d->m_axi_wstrb >> b & 1) mix(h, (d->m_axi_wdata[b / 4] >> (8 * (b % 4))) & 0xFF);
+  }
+  s.payload = h;
+  return s;
+}
+
+}  // namespace
+
+// With test_en high the block must run every job as in mission mode and
+// PM_STATUS must still follow the gate rules. The same seeded run is made
+// from reset with test_en low and then high, each checked on its own, and
+// the first cycle in which the ports differ is reported. Cycle-exact
+// agreement is reported, not required, because the ports promise none.
+void test_rule_test_en(Tb& tb) {
+  std::vector<PortSample> trace[2];
+  int closed_reads[2] = {0, 0};
+  for (int run = 0; run < 2; ++run) {
+    tb.rng.seed(tb.options.seed * 0x9E3779B97F4A7C15ull + 101);
+    tb.test_en = run == 1;
+    tb.mem.clear_write_regions();
+    tb.mem.b_gate = 0;
+    tb.reset((int)tb.uniform(1, 30));
+    tb.note(format("run with test_en %d", run));
+    auto& samples = trace[run];
+    auto readies = std::make_shared<uint32_t>(0);
+    tb.cycle_hooks.push_back([&tb, &samples, readies] {
+      // A READY output counts only where the input VALID met it, because
+      // the level of an idle ready can follow a clock that test_en keeps
+      // running. The inputs still hold the values of the cycle before this
+      // edge, and the outputs of the last hook were presented with them.
+      const Valy_top* d = tb.dut.get();
+      const uint32_t valids = d->s_axil_awvalid << 2 | d->s_axil_wvalid << 3 |
+                              d->s_axil_arvalid << 5 | d->m_axi_bvalid << 9 |
+                              d->m_axi_rvalid << 11;
+      if (!samples.empty()) samples.back().flags |= (*readies & valids) << 16;
+      *readies = d->s_axil_awready << 2 | d->s_axil_wready << 3 | d->s_axil_arready << 5 |
+                 d->m_axi_bready << 9 | d->m_axi_rready << 11;
+      samples.push_back(sample_ports(d));
+    });
+    {
+      randomize_memory_timing(tb, 10);
+      Driver driver(tb, random_comp_base(tb));
+      watch_done_order(tb, driver);
+      driver.start();
+      tb.axil.wr(ALY_REG_PM_IDLE, (uint32_t)tb.uniform(1, 4));
+      tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
+      Allocator allocator(0x10000000u);
+      RandomJobOptions options;
+      options.prb_max = 4;
+      options.symbols_max = 2;
+      options.allow_paced = false;
+      for (int round = 0; round < 4; ++round) {
+        auto jobs = random_jobs(tb, allocator, (int)tb.uniform(1, 3), options);
+        jobs.push_back(any_invalid_job(tb, allocator));
+        run_jobs(tb, driver, jobs, 3, 800000);
+
+        // idle long enough for the gates to close
+        tb.step((int)tb.uniform(30, 300));
+        const uint32_t pm = tb.axil.rd(ALY_REG_PM_STATUS);
+        const uint32_t fed = present_gates(tb.build) & ~PAIR_GATES;
+        if ((ALY_PM_STATUS_GATES(pm) & fed) == 0) ++closed_reads[run];
+      }
+      report(tb, driver);
+    }
+    drop_hooks(tb);
+  }
+  tb.test_en = false;
+  tb.note(format("PM_STATUS read with every fed gate closed in %d of 4 idle reads with test_en "
+                 "low and %d of 4 with it high",
+                 closed_reads[0], closed_reads[1]));
+  tb.check(closed_reads[1] == 4, "a gate did not close by the idle rule with test_en high");
+
+  // the first cycle after reset in which the ports differ
+  const size_t common = std::min(trace[0].size(), trace[1].size());
+  size_t first = common;
+  for (size_t i = 0; i < common && first == common; ++i)
+    if (trace[0][i] != trace[1][i]) first = i;
+  if (first == common && trace[0].size() == trace[1].size()) {
+    printf("RESULT test_en high: ports identical to test_en low for all %zu cycles\n", common);
+    return;
+  }
+  std::string low, high;
+  for (size_t i = first; i < std::min(common, first + 4); ++i) {
+    low += format(" %05x", trace[0][i].flags);
+    high += format(" %05x", trace[1][i].flags);
+  }
+  printf("RESULT test_en high: ports identical to test_en low for %zu cycles after reset, then "
+         "flags%s with test_en low and%s with it high\n",
+         first, low.c_str(), high.c_str());
+}
+
+}  // namespace tb
