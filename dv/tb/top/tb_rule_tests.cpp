@@ -540,7 +540,7 @@ void test_rule_ring_overwrite(Tb& tb) {
     JobSpec spec = random_spec(tb, options);
     spec.dfts = false;
     spec.paced = false;
-    spec.scale = 0x10;
+    spec.scale = 0x04;
     return make_job(tb, allocator, spec, 0);
   };
   auto rewrite = [](std::array<uint32_t, 8> desc, uint32_t scale, uint32_t tag) {
@@ -578,7 +578,7 @@ void test_rule_ring_overwrite(Tb& tb) {
     std::vector<Job> pair{small_job(), small_job()};
     const auto old_desc = pair[1].desc;
     const uint16_t new_tag = (uint16_t)(pair[1].spec.tag ^ 0xA5A5);
-    const auto new_desc = rewrite(old_desc, 0x05, new_tag);
+    const auto new_desc = rewrite(old_desc, 0x02, new_tag);
     driver.submit(pair);
     const Job queued = driver.pending.back();
     driver.pending.pop_back();
@@ -593,7 +593,7 @@ void test_rule_ring_overwrite(Tb& tb) {
     uint32_t record[8];
     const uint32_t at = driver.comp_base + 32 * (queued.seq & 63);
     for (int w = 0; w < 8; ++w) record[w] = tb.mem.word(at + 4 * w);
-    int matches = 0, word0 = 0, word1 = 0;
+    int matches = 0, word0 = 0, word1 = 0, word0_seen[2] = {0, 0};
     for (int mix = 0; mix < 4; ++mix) {
       auto desc = old_desc;
       if (mix & 1) desc[0] = new_desc[0];
@@ -613,15 +613,19 @@ void test_rule_ring_overwrite(Tb& tb) {
         ++matches;
         word0 = mix & 1;
         word1 = (mix >> 1) & 1;
+        ++word0_seen[word0];
       }
     }
-    tb.check(matches == 1,
+    // Both scales can give the same LLRs when every LLR saturates, and
+    // word 0 is then not known.
+    const bool word0_known = matches == 1;
+    tb.check(matches == 1 || (matches == 2 && word0_seen[0] == 1 && word0_seen[1] == 1),
              format("job seq %u with ring words 0 and 1 rewritten %d cycles after ENABLE: %d "
                     "mixes of the old and new words match its record (0x%08x) and LLRs",
                     queued.seq, gap, matches, record[0]));
-    ++outcomes[0][word0];
+    if (word0_known) ++outcomes[0][word0];
     ++outcomes[1][word1];
-    mixed += word0 != word1;
+    mixed += word0_known && word0 != word1;
     driver.comp_rd = (driver.comp_rd + 1) & 127;
     tb.axil.wr(ALY_REG_COMP_RD, driver.comp_rd);
     tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_DONE | ALY_IRQ_ERROR);
