@@ -104,7 +104,11 @@ Weaknesses
    * - line counts of combinational blocks
      - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
-     - ``verification.rst`` (Specification coverage) maps 99 rules of ``interface.rst`` to tests, and 9 have none: ``test_en`` forcing the gates open, outputs driven from flops (structural), the JOB_SEQ wrap at 2^32, an INPUT_CREDIT write in the cycle an abort completes, a COMP_RD write in the cycle a job start is checked, a ring write between head and tail (undefined outcome), channel reads taking priority over RE reads, the LOAD_HIGH edge counts, and operand isolation, which ``perf_target4`` reports without a limit. PM_IDLE 0, the set-wins rule of IRQ_STATUS (DONE only) and the first AXI4-Lite handshake after reset are checked in part.
+     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job.
+   * - timing of the rule tests
+     - ``rule_comp_rd_start`` cannot see the start check itself. It takes the start after an ENABLE write as the reference and fails only if a COMP_RD write starts the job sooner, or within 1 cycle of the write. ``rule_channel_priority`` allows a channel request 16 cycles after the header beat arrives, a figure chosen by the test, not the specification. In ``rule_irq_set_wins`` a W1C cannot reach the cycle in which a refused register write sets RING_ERROR or COMP_ERROR, because the register port answers one write before it takes the next. The closest W1C comes 3 cycles after the set, so the set-wins rule of these two bits is not exercised.
+   * - ports with ``test_en`` high
+     - The ports do not follow the same cycles as with ``test_en`` low. In ``rule_test_en`` the two runs of one seed first differ 586 and 1,875 cycles after reset on the large build and 457 and 589 on the small build (seeds 1 and 2), each time at the AW of a write burst, which comes two cycles earlier with ``test_en`` high in both large runs, two cycles later in small seed 1 and one cycle earlier in small seed 2. With ``test_en`` high an idle ``m_axi_bready`` can also differ. ``units/aly_pm.rst`` states that the handshakes are the same as in mission mode. ``interface.rst`` promises no cycle timing for ``test_en``, so the test reports the difference and does not fail on it.
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time

@@ -21,7 +21,8 @@ sources are in ``dv/tb/top``.
    * - ``tb_jobs.h``, ``tb_jobs.cpp``
      - job generator, memory image writer, software driver, input pacing
    * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
-       ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``, ``tb_spec_tests.cpp``
+       ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``, ``tb_spec_tests.cpp``,
+       ``tb_mixed_tests.cpp``, ``tb_rule_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -59,6 +60,7 @@ For the large build the script runs
      dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
      dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
      dv/tb/top/tb_dfts_tests.cpp dv/tb/top/tb_spec_tests.cpp \
+     dv/tb/top/tb_mixed_tests.cpp dv/tb/top/tb_rule_tests.cpp \
      dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
@@ -94,7 +96,7 @@ low, or whose clock gate starts closed, would otherwise see no reset edge in
 simulation. The seed sets both the testbench's random stream and
 Verilator's. A run that passes its cycle budget (``+budget=``, two million
 cycles by default) fails. A design assertion that fires also fails the run.
-``test_en`` is low in every test.
+``test_en`` is low in every test except ``rule_test_en``.
 
 A wrong LLR byte does not stop a run. The run goes on checking records and
 protocol, prints the first mismatching bytes and the whole RE around the
@@ -1730,6 +1732,14 @@ covers.
    * - ``perf_target4``
      - target 4 at one-third load, and the four slots against the model
      - R6
+   * - ``rule_first_handshake``, ``rule_pm_idle_zero``,
+       ``rule_load_high_edges``, ``rule_abort_credit``,
+       ``rule_comp_rd_start``, ``rule_ring_overwrite``,
+       ``rule_channel_priority``, ``rule_irq_set_wins``,
+       ``rule_outputs_registered``, ``rule_test_en``
+     - interface rules that hold in one exact cycle or at the ports only,
+       described under `Interface rule tests`_
+     -
 
 Power management tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2093,6 +2103,216 @@ PM_STATUS read after reset therefore ignores the pair's two gate bits, and
 ``pm_gates`` requires them closed in the second read, while the other gates
 must still be open.
 
+Interface rule tests
+~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``tb_rule_tests.cpp`` check rules of ``interface.rst`` that
+hold in one exact cycle, or that the other tests see only in part. The
+testbench sees only the ports, so each test places its event from the
+register port or the memory model and reads the outcome back. Two rules of
+the register port give the timing. A write takes effect on the edge that
+ends the cycle in which both its AW and W are taken, and a read returns
+the state of the cycle in which its AR is accepted, because a read accepted
+with a write of the same register returns the old value. A latency that
+``interface.rst`` leaves open is measured first, with one read per round at
+offsets swept across the change. The test fails unless the last read that
+shows the old state and the first that shows the new one are one cycle
+apart. Each test then counts how often the targeted meeting happened and
+fails if it never did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - rule
+     - how the meeting is placed and confirmed
+   * - ``rule_first_handshake``
+     - the first AXI4-Lite handshake after reset
+     - A write, a read or both are presented from the first edge after
+       ``rst_n`` rises, 30 times, after resets from idle and with a request
+       in flight. AR, AW and W must each be accepted on exactly the third
+       edge, and the read must return the reset value of NOISE_FLOOR.
+   * - ``rule_pm_idle_zero``
+     - a PM_IDLE of 0 behaves as 1
+     - With every gate opened by GATE_EN clear, GATE_EN is set and PM_STATUS
+       read 0 to 12 cycles later, twice per offset, for PM_IDLE 0 to 3. The
+       gates of the fed idle units must close on one edge. The first read
+       with them closed must come at the same offset for PM_IDLE 0 and 1,
+       and one cycle later for each further idle cycle. The DFT-spread pair
+       is left out, because it is not fed and closes on its first idle
+       cycle.
+   * - ``rule_load_high_edges``
+     - LOAD_HIGH follows an INPUT_CREDIT change on the 2nd edge and a job
+       start on the 7th edge after RING_HEAD advances
+     - With LOW and HIGH at 1, a credit of 65 records (a load of 260) or a
+       started K-best job of 768 engine cycles sets LOAD_HIGH. INPUT_CREDIT
+       and PM_STATUS are read at swept offsets from the credit write, and
+       RING_HEAD and PM_STATUS at swept offsets from the ENABLE write that
+       starts the job. The first read with LOAD_HIGH set must come exactly
+       2 cycles after the first read with the new credit, and 7 after the
+       first read with RING_HEAD advanced.
+   * - ``rule_abort_credit``
+     - an INPUT_CREDIT write in the cycle an abort completes sets the credit
+     - The abort waits for an INVALID job whose record B response is held.
+       Reads of INPUT_CREDIT around the release give the cycle in which the
+       abort clears the credit. Credit writes are then taken from 3 cycles
+       before that cycle to 3 after it, with 1,000 to 9,000 records of
+       credit loaded. A write before it must leave zero, a write in it or
+       after it the written value.
+   * - ``rule_comp_rd_start``
+     - a COMP_RD write in the cycle a job start is checked does not count
+       for that check
+     - With 64 records unconsumed, a queued INVALID job waits for a slot. A
+       COMP_RD write frees one with ENABLE set, or, as the reference, ENABLE
+       is written after the slot is freed. JOB_SEQ is read 0 to 18 cycles
+       after the write, twice per offset and kind. A read 0 or 1 cycle after
+       the COMP_RD write must show the old JOB_SEQ, and the job must not
+       start sooner after the COMP_RD write than after the ENABLE write. The
+       meetings are the COMP_RD rounds read one cycle before the start that
+       the ENABLE write gives.
+   * - ``rule_ring_overwrite``
+     - a ring write to an entry between head and tail
+     - Words 0 and 1 (LLR_SCALE and TAG) of a queued entry are rewritten
+       with ENABLE clear, and the job must follow the new words. Then two
+       jobs are queued, ENABLE is written, and the second job's two words
+       are rewritten 0 to 11 cycles later, while its copy waits behind the
+       start spacing of 8 cycles. Its record and LLRs must match the model
+       for one of the four mixes of old and new words, and both old and new
+       words must be seen. Where both LLR_SCALE values give the same LLRs,
+       word 0 is counted as unknown.
+   * - ``rule_channel_priority``
+     - channel reads take priority over RE reads when both have staging
+       space
+     - Six jobs of one symbol (20 PRB in the large build, 40 in the small
+       one, 12 subcarriers per channel matrix) each start with both staging
+       buffers empty, and the memory withholds ARREADY, and its other
+       handshakes, on 85% of cycles. No RE burst may be presented ahead of
+       the job's first channel burst once 16 cycles have passed since the
+       header beat arrived. The 16 cycles allow for a channel request that
+       waits for the header's data. A meeting is an RE burst presented
+       within 3 cycles of a channel burst being taken, and at least 16
+       cycles after the header arrived.
+   * - ``rule_irq_set_wins``
+     - a set in the cycle of a W1C wins, for ERROR and ABORT_DONE
+     - As in ``job_w1c_race``, the interrupt output gives the set latency
+       from a record's B response and the clear latency from a W1C. The B
+       response of an INVALID job's record (ERROR), or of the job that an
+       abort waits for (ABORT_DONE), is then released from 2 cycles before
+       the W1C to 2 after it, 40 times. The bit must end set where the set
+       comes in the cycle of the W1C or later. For RING_ERROR and COMP_ERROR
+       the test measures how close a W1C can follow the refused write and
+       checks the outcome of each of 12 pairs.
+   * - ``rule_outputs_registered``
+     - every output is driven from a flop or a constant
+     - After every rising edge of a run of random jobs, an abort and
+       register traffic, every input except ``clk``, ``rst_n`` and
+       ``test_en`` is twice replaced by random values and the model is
+       evaluated with ``clk`` held high. No output may change.
+   * - ``rule_test_en``
+     - ``test_en`` forces every clock gate open
+     - The same seeded run, four rounds of random jobs and an INVALID job
+       with PM_IDLE 1 to 4 and GATE_EN set, is made from reset with
+       ``test_en`` low and then high. Both runs are checked against the
+       model, and in both PM_STATUS must show every fed gate closed after
+       each idle gap. The test prints the first cycle in which the ports of
+       the two runs differ.
+
+Each test runs seeds 1 and 2 on both builds. The figures below come from
+``dv/tb/top/run_tests.sh large rule_`` and ``dv/tb/top/run_tests.sh small
+rule_`` on commit 32dbd59. All 40 runs pass. In every ``rule_test_en`` run
+the ports of the two runs part at the AW of a write burst, which comes one
+or two cycles earlier or later with ``test_en`` high, and the runs go on
+from there with different timing (``known_issues.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - figure
+     - large, seeds 1 and 2
+     - small, seeds 1 and 2
+   * - ``rule_first_handshake``
+     - first writes and reads accepted on the third edge
+     - 20 and 20 each, 10 of them together
+     - 20 and 20 each, 10 of them together
+   * - ``rule_pm_idle_zero``
+     - first read with the gates closed after the GATE_EN write, for
+       PM_IDLE 0, 1, 2 and 3
+     - 2, 2, 3 and 4 cycles
+     - 2, 2, 3 and 4 cycles
+   * - ``rule_load_high_edges``
+     - first read with the new credit and with LOAD_HIGH after the credit
+       write, then with RING_HEAD advanced and with LOAD_HIGH after the
+       ENABLE write
+     - 1 and 3, 13 and 20 cycles
+     - 1 and 3, 13 and 20 cycles
+   * - ``rule_abort_credit``
+     - cycle of the credit clear after the record's B response, then the
+       credit writes in that cycle, before it and after it
+     - 1, then 6, 19, 11 and 4, 19, 13
+     - 1, then 2, 17, 17 and 5, 17, 14
+   * - ``rule_comp_rd_start``
+     - first read with the job started after the ENABLE write and after the
+       COMP_RD write, and the COMP_RD rounds read one cycle earlier
+     - 13 and 13 cycles, 2 and 2 rounds
+     - 13 and 13 cycles, 2 and 2 rounds
+   * - ``rule_ring_overwrite``
+     - second job's word 0 seen old and new, word 1 seen old and new,
+       copies that mixed them
+     - 9, 11, 11, 13, 2 and 10, 9, 11, 13, 6
+     - 11, 10, 10, 14, 5 and 12, 11, 11, 13, 5
+   * - ``rule_channel_priority``
+     - AR order at the start of each job (H header, C channel, R RE), and
+       the jobs with an RE burst waiting behind a channel burst
+     - HCCCCCCR..., 6 and 6 of 6
+     - HCCCR... or HCCCCR..., 3 and 5 of 6
+   * - ``rule_irq_set_wins``
+     - set latency, clear latency and events set in the cycle of their W1C,
+       of 40
+     - ERROR 2, 2, 5 and 9, ABORT_DONE 3, 2, 6 and 10
+     - ERROR 2, 2, 9 and 8, ABORT_DONE 3, 2, 7 and 6
+   * - ``rule_irq_set_wins``
+     - closest W1C after a refused RING_TAIL or COMP_RD write
+     - 3 cycles after the set
+     - 3 cycles after the set
+   * - ``rule_outputs_registered``
+     - input changes between edges, none of which moved an output
+     - 9,188 and 10,850
+     - 8,234 and 6,298
+   * - ``rule_test_en``
+     - cycles after reset with the ports of both runs identical
+     - 586 and 1,875
+     - 457 and 589
+
+A copy of ``tb_rule_tests.cpp`` with one expectation changed per test, run
+on the large build with seed 1, showed that the checks can fail. A credit
+write in the abort's completion cycle expected to leave zero, a W1C that
+meets the set expected to clear it, a start after COMP_RD required later
+than after ENABLE, a LOAD_HIGH start edge of 6 and PM_IDLE 0 expected one
+cycle later than 1 each failed at the changed check. ``rst_n`` added to the
+inputs that are changed between edges made ``rule_outputs_registered`` fail
+at once (``s_axil_awready`` fell), which shows that the probe sees a path
+from an input to an output.
+
+Some rules cannot be seen at the ports:
+
+* JOB_SEQ wraps at 2^32, which needs 2^32 jobs and, at one start every 8
+  cycles, at least 2^35 cycles. A formal property on the sequence counter,
+  or a testbench that loads the counter near 2^32, would check it.
+* LOAD_HIGH follows an RE on the 5th edge after the K-best array takes it.
+  That handshake is inside the block, so only a testbench that observes it
+  can check the count.
+* The operand registers of absent layers, antennas and levels do not load.
+  The isolation checkers listed in ``units/aly_pm.rst`` are bound in every
+  top-level run and assert it there.
+* ``rule_outputs_registered`` shows that no input reaches an output without
+  an edge. Logic between flops and an output, and the AND of the s_axil
+  READY outputs with the synchronized reset, need a check of the netlist.
+* The clocks that ``test_en`` forces open do not show at the ports, because
+  the units take no input while their registered gate state is low.
+  Checking them needs the gated clocks themselves, in a unit testbench of
+  ``aly_pm`` or on the netlist.
+
 Specification coverage
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2129,10 +2349,12 @@ observe is listed with the reason.
      - ``job_comp_rd``, ``job_error_mix``
    * - ``test_en`` forces every clock gate open
      - Ports
-     - none (``test_en`` is low in every test)
+     - ``rule_test_en`` (jobs, protocol and the gate rules with ``test_en``
+       high, but the forced clocks themselves are not visible)
    * - every output is driven from a flop or a constant
      - Ports
-     - none (structural, not visible in simulation)
+     - ``rule_outputs_registered`` (no input reaches an output between
+       edges, but logic between flops and an output is not visible)
    * - VALID, READY and interrupt outputs low during reset and until the
        first edge after the synchronizer releases
      - Reset
@@ -2140,7 +2362,8 @@ observe is listed with the reason.
    * - the first AXI4-Lite handshake completes no earlier than the third
        edge after ``rst_n`` rises, and a request presented earlier is served
      - Reset
-     - ``reg_reset_mid_access`` (accepted on the third to eighth edge),
+     - ``rule_first_handshake`` (AR, AW and W on exactly the third edge),
+       ``reg_reset_mid_access`` (third to eighth edge),
        ``job_reset_traffic``, ``job_reset_quiesce``, ``pm_gates``
    * - reset returns registers, ring, contexts, completion indices, credit
        and interrupts to their reset state
@@ -2220,7 +2443,7 @@ observe is listed with the reason.
      - ``job_invalid``, ``job_comp_rd``, every job test (record word 1)
    * - sequence numbers wrap at 2^32
      - Job ring
-     - none (needs 2^32 jobs)
+     - none (needs 2^32 jobs, at least 2^35 cycles)
    * - descriptor fields, memory layouts, LLR order and the codeword split,
        against the model
      - Descriptor, Memory formats
@@ -2307,13 +2530,15 @@ observe is listed with the reason.
      - ``job_abort``, ``pm_load``
    * - an INPUT_CREDIT write in the cycle an abort completes sets the credit
      - Input pacing
-     - none
+     - ``rule_abort_credit``
    * - a zero or tiny noise variance is replaced by NOISE_FLOOR
      - Noise floor
      - ``job_corners``, ``job_random``
    * - W1C per bit, and a set in the cycle of a clear wins
      - Completion and interrupts, Requests that meet
-     - ``reg_irq``; ``job_w1c_race`` (DONE only)
+     - ``reg_irq``, ``job_w1c_race`` (DONE), ``rule_irq_set_wins``
+       (ERROR and ABORT_DONE, as a W1C cannot reach the cycle that sets
+       RING_ERROR or COMP_ERROR)
    * - enabling a bit already set raises its interrupt
      - Completion and interrupts
      - ``reg_irq``
@@ -2364,14 +2589,14 @@ observe is listed with the reason.
      - ``job_abort``
    * - a ring write to an entry between head and tail
      - Requests that meet
-     - none (the outcome is undefined)
+     - ``rule_ring_overwrite`` (each copied word old or new)
    * - an INPUT_CREDIT write in the cycle credit is taken, both count
      - Requests that meet
      - ``job_credit_race`` (the meeting cycle is not observed, a lost update
        shows in the final credit)
    * - a COMP_RD write in the cycle a start is checked
      - Requests that meet
-     - none
+     - ``rule_comp_rd_start`` (against the start after an ENABLE write)
    * - the last job completes in the cycle ABORT is written, no ABORTED
        record
      - Requests that meet
@@ -2401,7 +2626,8 @@ observe is listed with the reason.
    * - channel reads take priority over RE reads when both have staging
        space
      - AXI4 memory port
-     - none (staging space is not visible at the port)
+     - ``rule_channel_priority`` (the first channel burst of a job, with
+       both staging buffers empty)
    * - LLR writes of jobs of one mode issued in job order, and the writes
        of one symbol of one job contiguous among the writes of its
        codeword index
@@ -2417,7 +2643,7 @@ observe is listed with the reason.
      - ``pm_gates``, ``job_light_load``, ``job_paced_credit``
    * - a PM_IDLE of 0 behaves as 1
      - Power management
-     - ``pm_gates`` (gates close with 0, the exact count is not checked)
+     - ``pm_gates``, ``rule_pm_idle_zero`` (close edge for PM_IDLE 0 to 3)
    * - with GATE_EN clear every gate of a unit that may be fed stays open
      - Power management
      - ``pm_gates``, ``job_reconfig``, ``pm_quiesce``
@@ -2430,7 +2656,8 @@ observe is listed with the reason.
    * - LOAD_HIGH on the 7th, 5th and 2nd edge after a start, an RE and a
        credit change
      - Engine count
-     - none (``pm_load`` checks 12 cycles after a change)
+     - ``rule_load_high_edges`` (start and credit; the RE term is not
+       visible at the ports), ``pm_load`` (12 cycles after a change)
    * - quiesce and reopen steps, QUIESCE and the 2-cycle bound
      - Quiesce
      - ``pm_quiesce``
@@ -2445,7 +2672,9 @@ observe is listed with the reason.
      - ``pm_gates`` (small build, after reset only)
    * - operand registers of absent layers, antennas and levels do not load
      - Operand isolation
-     - none at the top level (``perf_target4`` reports the enable activity)
+     - none at the ports (the isolation checkers of ``units/aly_pm.rst``
+       are bound in every top-level run, and ``perf_target4`` reports the
+       enable activity)
 
 Every new check of ``tb_spec_tests.cpp`` was shown to fail by a mutant of
 the testbench, built from a copy of ``dv`` and run once on the large build
