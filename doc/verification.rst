@@ -2292,7 +2292,11 @@ than after ENABLE, a LOAD_HIGH start edge of 6 and PM_IDLE 0 expected one
 cycle later than 1 each failed at the changed check. ``rst_n`` added to the
 inputs that are changed between edges made ``rule_outputs_registered`` fail
 at once (``s_axil_awready`` fell), which shows that the probe sees a path
-from an input to an output.
+from an input to an output. A first handshake expected on the fourth edge,
+a model given the new ring words for every mix, so that more than one mix
+matched, and the channel and RE address ranges swapped each failed too, the
+last at an RE burst presented 16 cycles after the header beat and ahead of
+the first channel burst.
 
 Some rules cannot be seen at the ports:
 
