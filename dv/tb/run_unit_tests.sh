@@ -2,6 +2,13 @@
 # Build and run the unit testbenches: run_unit_tests.sh [name pattern]
 set -u
 pattern=${1:-.}
+step=""
+case $pattern in
+  --list|--build|--run|--summary)
+    step=$1
+    shift
+    ;;
+esac
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$root/build/unit
 mkdir -p "$out"
@@ -15,11 +22,13 @@ failed=0
 # -O2 as without coverage.
 coverage=""
 optimize="-O2"
+make_options=""
 if [ "${ALY_COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user -fno-split dv/coverage/scope.vlt -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2"
+  coverage="--coverage-line --coverage-user -fno-split dv/coverage/scope.vlt"
+  make_options="OPT_FAST=-O2 OPT_GLOBAL=-O2"
   optimize=""
   mkdir -p "$out/coverage"
-  rm -f "$out/coverage"/*.dat
+  [ -n "$step" ] || rm -f "$out/coverage"/*.dat
 fi
 
 # fixed seeds of every unit test
@@ -134,13 +143,39 @@ build() {
     fi
   done
   # remove the old binary, so a failed build cannot run stale tests
-  rm -f "$out/$name/Vtb_$name"
-  verilator --cc --exe --build -j "${ALY_BUILD_JOBS:-2}" --assert -DALY_ASSERT $coverage \
+  rm -f "$out/$name/Vtb_$name" "$out/$name/coverage.stamp"
+  verilator --cc --exe --assert -DALY_ASSERT $coverage \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     -f "$list" "dv/tb/$bench/tb_${bench}_top.sv" --top-module "tb_${bench}_top" \
     -CFLAGS "$optimize -std=c++17 -I$root/dv/model -I$root/dv/tb/arith" \
     --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
   status=$?
+
+  # ALY_REUSE names an earlier build/unit folder whose build of this bench
+  # was copied into the output folder. Generated files equal to its own keep
+  # their timestamps, so make recompiles only the files that changed. The
+  # makefiles are compared as in dv/tb/top/build.sh.
+  if [ $status -eq 0 ] && [ -n "${ALY_REUSE:-}" ]; then
+    for file in "$out/$name"/*.cpp "$out/$name"/*.h "$out/$name"/*.mk; do
+      previous=$ALY_REUSE/$name/$(basename "$file")
+      if cmp -s "$file" "$previous"; then
+        touch -r "$previous" "$file"
+      elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] &&
+        sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
+        touch -r "$previous" "$file"
+      fi
+    done
+  fi
+
+  [ -z "$coverage" ] || [ $status -ne 0 ] || touch "$out/$name/coverage.stamp"
+
+  # take the job slots of scripts/pool.py when it runs this build
+  if [ $status -eq 0 ]; then
+    jobs="-j ${ALY_BUILD_JOBS:-2}"
+    [ "${ALY_JOBSERVER:-0}" = 1 ] && jobs=""
+    make -C "$out/$name" -f "Vtb_${bench}_top.mk" $jobs $make_options >> "$out/$name.build.log" 2>&1
+    status=$?
+  fi
   if [ $status -ne 0 ]; then
     tail -n 20 "$out/$name.build.log"
     echo "build of $name failed, see build/unit/$name.build.log"
@@ -168,6 +203,7 @@ run_one() {
     timeout 600 "$binary" +test="$test" +seed="$seed" +dump="$dump" $data \
       +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     status=$?
+    [ $status -ne 124 ] || echo "TIMEOUT after 600 s" >> "$log"
     if [ $status -eq 0 ] && [ "${name%_small}" = qr ]; then
       python3 dv/tb/qr/check_qr.py "$dump" >> "$log" 2>&1
       status=$?
@@ -184,14 +220,16 @@ run_one() {
     echo "PASS $test $seed"
   else
     failed=$((failed + 1))
-    reason=$(grep -m 1 "^FAIL" "$log")
+    reason=$(grep -m 1 -E "^(FAIL|TIMEOUT)" "$log")
     echo "FAIL $test $seed: ${reason:-$(tail -n 1 "$log")}"
   fi
 }
 
-for unit in arith qr qr_small kb kb_small idft mmse mmse_small white; do
-  echo "$tests" | grep -q "^$unit .*$pattern" || continue
-  case $unit in
+units="arith qr qr_small kb kb_small idft mmse mmse_small white"
+
+# build the bench of one unit directory
+build_unit() {
+  case $1 in
     arith) build arith qr qr "" dv/tb/arith/tb_arith.cpp ;;
     qr) build qr qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" dv/tb/qr/tb_qr.cpp ;;
     qr_small) build qr_small qr qr "aly_qr_rotate_checker aly_qr_step_checker aly_activity_counter aly_qr_activity_bind" \
@@ -206,14 +244,71 @@ for unit in arith qr qr_small kb kb_small idft mmse mmse_small white; do
       dv/tb/mmse/tb_mmse.cpp -GNUM_LAYERS=2 -GNUM_ANTENNAS=4 -GDFTS_EN=0 \
       -CFLAGS "-DTB_NUM_LAYERS=2 -DTB_NUM_ANTENNAS=4 -DTB_DFTS_EN=0" ;;
     white) build white white white "" dv/tb/white/tb_white.cpp ;;
+    *)
+      echo "unknown unit bench $1"
+      return 2
+      ;;
   esac
+}
+
+# every run of one bench whose test name matches the pattern
+list_runs() {
   echo "$tests" | while read -r name test seeds; do
-    [ "$name" = "$unit" ] || continue
-    echo "$test" | grep -q -- "$pattern" || continue
+    [ "$name" = "$1" ] || continue
+    echo "$test" | grep -q -- "$2" || continue
     for seed in $seeds; do
       echo "$name $test $seed"
     done
-  done > "$out/$unit.runs"
+  done
+}
+
+# Single steps for scripts/run_tests.sh and the mutants: --list prints every
+# run, --build NAME builds one bench, --run NAME TEST SEED runs one test and
+# leaves its result line in build/unit/logs, and --summary counts those lines.
+case $step in
+  --list)
+    for unit in $units; do
+      list_runs "$unit" .
+    done
+    exit 0
+    ;;
+  --build)
+    build_unit "$1"
+    exit $?
+    ;;
+  --run)
+    run=$2_$3
+    [ "$1" = "${1%_small}" ] || run=small_$run
+    mkdir -p "$out/logs"
+    run_one "$1" "$2" "$3" | tee "$out/logs/$run.output"
+    grep -E "^(PASS|FAIL) " "$out/logs/$run.output" > "$out/logs/$run.result"
+    exit 0
+    ;;
+  --summary)
+    for unit in $units; do
+      list_runs "$unit" .
+    done > "$out/all.runs"
+    while read -r name test seed; do
+      run=${test}_$seed
+      [ "$name" = "${name%_small}" ] || run=small_$run
+      if grep -q "^PASS" "$out/logs/$run.result" 2>/dev/null; then
+        passed=$((passed + 1))
+        cat "$out/logs/$run.result"
+      else
+        failed=$((failed + 1))
+        grep "^FAIL" "$out/logs/$run.result" 2>/dev/null || echo "FAIL $test $seed: no result"
+      fi
+    done < "$out/all.runs"
+    echo "$passed passed, $failed failed"
+    [ "$failed" -eq 0 ]
+    exit
+    ;;
+esac
+
+for unit in $units; do
+  echo "$tests" | grep -q "^$unit .*$pattern" || continue
+  build_unit "$unit"
+  list_runs "$unit" "$pattern" > "$out/$unit.runs"
   while read -r name test seed; do
     run_one "$name" "$test" "$seed"
   done < "$out/$unit.runs"

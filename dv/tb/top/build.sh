@@ -79,13 +79,24 @@ verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage $trace \
 
 # Generated files equal to those of ALY_REUSE, an earlier build of this
 # testbench copied into the output folder, keep its timestamps, so make
-# recompiles only the files that changed.
+# recompiles only the files that changed. A makefile names the include
+# folders by their full path, so one built in another checkout, whose root
+# is ALY_REUSE_ROOT, is compared with that root replaced by this one.
+# Otherwise every copy would compile the Verilator runtime again.
 if [ -n "${ALY_REUSE:-}" ]; then
   for file in "$out"/*.cpp "$out"/*.h "$out"/*.mk; do
     previous=$ALY_REUSE/$(basename "$file")
     if cmp -s "$file" "$previous"; then
       touch -r "$previous" "$file"
+    elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] &&
+      sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
+      touch -r "$previous" "$file"
     fi
   done
 fi
-make -C "$out" -f Valy_top.mk -j "${ALY_BUILD_JOBS:-2}" $make_options
+
+# Under scripts/pool.py make takes its job slots from the pool, and an
+# explicit -j would turn that jobserver off.
+jobs="-j ${ALY_BUILD_JOBS:-2}"
+[ "${ALY_JOBSERVER:-0}" = 1 ] && jobs=""
+make -C "$out" -f Valy_top.mk $jobs $make_options

@@ -24,6 +24,7 @@ if [ "$pattern" = --run ]; then
     timeout 3600 "$binary" +test="$test" +seed="$seed" $data \
       +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
     status=$?
+    [ $status -ne 124 ] || echo "TIMEOUT after 3600 s" >> "$log"
   else
     echo "testbench binary $binary not built" > "$log"
     status=1
@@ -51,20 +52,35 @@ list() {
   done < "$root/dv/tb/top/tests.txt"
 }
 
-# run up to ALY_TEST_JOBS tests at once
-rm -f "$logs"/*.result "$coverage"/*.dat
-list | xargs -P "$jobs" -L 1 "$0" "$build" --run
+# --list prints every run, for scripts/run_tests.sh
+if [ "$pattern" = --list ]; then
+  pattern=.
+  list
+  exit 0
+fi
+
+# --summary counts the results that --run left, without running anything
+summary=0
+if [ "$pattern" = --summary ]; then
+  pattern=.
+  summary=1
+else
+  # run up to ALY_TEST_JOBS tests at once
+  rm -f "$logs"/*.result "$coverage"/*.dat
+  list | xargs -P "$jobs" -L 1 "$0" "$build" --run
+fi
 
 # one result per listed run
 passed=0
 failed=0
 for run in $(list | tr ' ' '_'); do
   result=$logs/$run.result
+  [ $summary = 0 ] || cat "$result" 2>/dev/null
   if grep -q "^PASS" "$result" 2>/dev/null; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    [ -f "$result" ] || echo "FAIL $build $run: no result"
+    [ -f "$result" ] || echo "FAIL $build $(echo "$run" | sed -E 's/_([0-9]+)$/ \1/'): no result"
   fi
 done
 
