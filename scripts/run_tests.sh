@@ -10,29 +10,14 @@ passed=0
 failed=0
 known_failed=0
 
-# Suites run side by side. The two top-level testbench builds dominate, so
-# each build and each set of top-level runs gets half of the cores.
 cores=${ALY_BUILD_JOBS:-2}
-half=$(((cores + 1) / 2))
+pool=$out/pool
 
-# start one suite in the background; its log gets its output and run time
-start_suite() {
-  local name=$1
-  shift
-  echo "test: suite $name started"
-  (
-    begin=$(date +%s)
-    "$@" >"$out/$name.log" 2>&1
-    echo "suite $name exit $? after $(($(date +%s) - begin)) s" >"$out/$name.time"
-  ) &
-}
-
-# take a finished suite's summary and check its FAIL lines against the known list
+# check a finished suite's summary and check its FAIL lines against the known list
 collect() {
   local name=$1
   local log=$out/$name.log
   grep -E "^(PASS|FAIL|building|running)" "$log"
-  echo "test: $(cat "$out/$name.time" 2>/dev/null || echo "suite $name left no time")"
   local summary
   summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [ -z "$summary" ]; then
@@ -62,20 +47,75 @@ collect() {
 }
 
 # Count lines, branches and cover points in every testbench build, unless
-# ALY_COVERAGE=0. The mutants build their own testbenches without it.
+# ALY_COVERAGE=0. The mutants start from these builds.
 ALY_COVERAGE=${ALY_COVERAGE:-1}
 export ALY_COVERAGE
-rm -rf "$out/coverage"
 
-rm -f "$out"/*.time
-start_suite top_large env ALY_BUILD_JOBS=$half ALY_TEST_JOBS=$half \
-  bash -c "dv/tb/top/build.sh large && dv/tb/top/run_tests.sh large"
-start_suite top_small env ALY_BUILD_JOBS=$half ALY_TEST_JOBS=$half \
-  bash -c "dv/tb/top/build.sh small && dv/tb/top/run_tests.sh small"
-start_suite unit env ALY_BUILD_JOBS=$half dv/tb/run_unit_tests.sh
-start_suite model dv/tests/model/run.sh
-start_suite target3 python3 dv/tests/target3/run.py
-wait
+# clear the results of the last run
+rm -rf "$out/coverage" "$pool"
+rm -f "$out"/*.log build/top/*/logs/*.result build/top/*/coverage/*.dat \
+  build/unit/logs/*.result build/unit/coverage/*.dat
+
+# Give each job its processor seconds from the last measurement, so that
+# the longest start first. Builds get 100,000 s more, because every run
+# waits for one. A job that was never measured gets the default of its
+# suite, whose runs on the large build are the longest.
+times=dv/run_times.tsv
+[ -f "$times" ] || { echo "test: $times not found"; exit 1; }
+expected() {
+  awk -F'\t' -v name="$1" -v fallback="$2" -v extra="${3:-0}" \
+    '$1 == name {found = $2} END {print (found == "" ? fallback : found) + extra}' "$times"
+}
+
+# list every build and run for scripts/pool.py
+jobs() {
+  local build test seed name unit default
+  for build in large small; do
+    default=3
+    [ "$build" = small ] || default=30
+    printf 'build.top_%s\t-\t%s\t1\tdv/tb/top/build.sh %s\n' \
+      "$build" "$(expected "build.top_$build" 1000 100000)" "$build"
+    dv/tb/top/run_tests.sh "$build" --list | while read -r test seed; do
+      name=top_$build.$test.$seed
+      printf '%s\tbuild.top_%s\t%s\t1\tdv/tb/top/run_tests.sh %s --run %s %s\n' \
+        "$name" "$build" "$(expected "$name" "$default")" "$build" "$test" "$seed"
+    done
+  done
+  dv/tb/run_unit_tests.sh --list | awk '{print $1}' | uniq | while read -r unit; do
+    printf 'build.unit_%s\t-\t%s\t1\tdv/tb/run_unit_tests.sh --build %s\n' \
+      "$unit" "$(expected "build.unit_$unit" 100 100000)" "$unit"
+  done
+  dv/tb/run_unit_tests.sh --list | while read -r unit test seed; do
+    name=unit_$unit.$test.$seed
+    printf '%s\tbuild.unit_%s\t%s\t1\tdv/tb/run_unit_tests.sh --run %s %s %s\n' \
+      "$name" "$unit" "$(expected "$name" 10)" "$unit" "$test" "$seed"
+  done
+  printf 'model\t-\t%s\t1\tdv/tests/model/run.sh\n' "$(expected model 60)"
+
+  # the loss measurement runs its batches in three processes of its own
+  printf 'target3\t-\t%s\t3\tpython3 dv/tests/target3/run.py --processes %s\n' \
+    "$(expected target3 300)" "$((cores < 3 ? cores : 3))"
+}
+
+mkdir -p "$pool"
+jobs > "$pool/jobs.tsv"
+echo "test: $(grep -c . "$pool/jobs.tsv") jobs in $cores slots, longest first"
+python3 scripts/pool.py "$cores" "$pool" < "$pool/jobs.tsv"
+echo "test: run times of every job in $pool/times.tsv"
+
+# gather each suite's result lines and summary into its log
+for build in large small; do
+  dv/tb/top/run_tests.sh "$build" --summary >"$out/top_$build.log" 2>&1
+done
+dv/tb/run_unit_tests.sh --summary >"$out/unit.log" 2>&1
+cp "$pool/model.out" "$out/model.log" 2>/dev/null
+cp "$pool/target3.out" "$out/target3.log" 2>/dev/null
+
+# show the end of every build that failed, whose runs then fail
+awk -F'\t' '$1 ~ /^build\./ && $4 != 0 {print $1}' "$pool/times.tsv" | while read -r name; do
+  echo "test: $name failed, the end of $pool/$name.out follows"
+  tail -n 20 "$pool/$name.out"
+done
 
 for name in model unit target3 top_large top_small; do
   echo "test: suite $name"
