@@ -26,17 +26,30 @@ rm -rf "$copy"
 mkdir -p "$copy"
 cp -a rtl dv sw scripts "$copy"/
 
-# Start a top-level mutant from the clean testbench build, so make
-# recompiles only the generated files that the fault changes.
-read -r test_kind test_build _ <<< "$test"
-seed=${ALY_MUTANT_SEED:-build/top}/$test_build
-if [ "$test_kind" = top ] && [ -x "$seed/Valy_top" ]; then
-  mkdir -p "$copy/build/top"
-  cp -a "$seed" "$copy/build/top/$test_build"
-  rm -rf "$copy/build/top/$test_build/logs"
-  ALY_REUSE=$(cd "$seed" && pwd)
-  export ALY_REUSE
+# Start from the testbench builds that make test left, so make recompiles
+# only the generated files that the fault changes. A copy builds with the
+# coverage counters when its seed has them, so the unchanged files match.
+read -r test_kind test_first _ <<< "$test"
+coverage=0
+if [ "$test_kind" = top ]; then
+  seeds=$PWD/build/top
+  benches=$test_first
+else
+  seeds=$PWD/build/unit
+  benches=$(dv/tb/run_unit_tests.sh --list | awk -v test="$test_first" '$2 == test {print $1}' | uniq)
 fi
+for bench in $benches; do
+  [ -d "$seeds/$bench" ] || continue
+  mkdir -p "$copy/build/$test_kind"
+  cp -a "$seeds/$bench" "$copy/build/$test_kind/$bench"
+  rm -rf "$copy/build/$test_kind/$bench/logs" "$copy/build/$test_kind/$bench/coverage"
+  [ ! -f "$seeds/$bench/coverage.stamp" ] || coverage=1
+done
+ALY_COVERAGE=$coverage
+ALY_REUSE=$seeds
+[ "$test_kind" = unit ] || ALY_REUSE=$seeds/$test_first
+ALY_REUSE_ROOT=$PWD
+export ALY_COVERAGE ALY_REUSE ALY_REUSE_ROOT
 
 # apply the fault to the first line equal to the old text, in the copy only
 if ! OLD="$old" NEW="$new" python3 - "$copy/$file" <<'PY'
@@ -57,14 +70,17 @@ fi
 
 echo "mutant $id ($unit $kind): running $test"
 begin=$(date +%s)
-if (cd "$copy" && ALY_BUILD_JOBS=2 scripts/run_one.sh "$test") > "$copy/run.log" 2>&1; then
-  echo "mutant $id: SURVIVED"
-  echo "survived" > "$work/$id.result"
-elif grep -q "^BUILD FAILED" "$copy/run.log"; then
-  echo "mutant $id: does not build"
-  echo "broken build" > "$work/$id.result"
-else
-  echo "mutant $id: killed"
-  echo "killed" > "$work/$id.result"
-fi
-echo "mutant $id: took $(($(date +%s) - begin)) s"
+(cd "$copy" && scripts/run_one.sh "$test") > "$copy/run.log" 2>&1
+case $? in
+  0) verdict=survived text="SURVIVED" ;;
+  1) verdict=killed text="killed by $(grep -m 1 -E "^FAIL" "$copy/run.log")" ;;
+  2) verdict="broken build" text="does not build" ;;
+  *) verdict=undecided text="not decided, $(tail -n 1 "$copy/run.log")" ;;
+esac
+echo "$verdict" > "$work/$id.result"
+echo "mutant $id: $text ($(($(date +%s) - begin)) s)"
+
+# drop the copied builds, about 200 MB each, and keep the logs
+for bench in $benches; do
+  rm -rf "${copy:?}/build/$test_kind/$bench"
+done

@@ -5,41 +5,67 @@ cd "$(dirname "$0")/.."
 
 work=${1:-build/mutants}
 cores=${ALY_BUILD_JOBS:-$(nproc)}
-parallel=${MUTANT_JOBS:-$(((cores + 1) / 2))}
 table=dv/mutants/table.tsv
 active=dv/mutants/active.txt
+for file in "$table" "$active" dv/run_times.tsv; do
+  [ -f "$file" ] || { echo "mutants: $file not found"; exit 1; }
+done
 mkdir -p "$work"
 rm -f "$work"/*.result
 begin=$(date +%s)
 
-# Mutants never count coverage, so they run as fast as before it.
-unset ALY_COVERAGE
+# processor seconds of a job from the last measurement, so that the longest
+# start first
+expected() {
+  awk -F'\t' -v name="$1" -v fallback="$2" \
+    '$1 == name {found = $2} END {print (found == "" ? fallback : found)}' dv/run_times.tsv
+}
 
-# Every top-level mutant starts from the clean testbench of its build. The
-# test suite leaves one in build/top, but with coverage counted, so a clean
-# one is built in build/clean. It must sit as deep as build/top, because the
-# generated makefiles name the sources by relative path.
-seeds=build/clean
-for build in $(tail -n +2 "$table" | cut -f7 | awk '$1 == "top" {print $2}' | sort -u); do
-  rm -rf "${seeds:?}/$build"
-  mkdir -p "$seeds"
-  if [ -x "build/top/$build/Valy_top" ] && [ ! -f "build/top/$build/coverage.stamp" ]; then
-    cp -a "build/top/$build" "$seeds/$build"
-    rm -rf "$seeds/$build/logs" "$seeds/$build/coverage"
-  else
-    echo "mutants: building the clean $build testbench"
-    ALY_OUT=$seeds/$build ALY_BUILD_JOBS=$cores dv/tb/top/build.sh "$build" \
-      >"$work/clean_$build.log" 2>&1 ||
-      echo "mutants: clean $build build failed, mutants build from scratch"
-  fi
-done
-export ALY_MUTANT_SEED
-ALY_MUTANT_SEED=$(cd "$seeds" && pwd)
-
-# run the active rows, a few at a time
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
+# Every mutant starts from a copy of the testbench build that make test left
+# in build/top or build/unit. A missing one is built first, without coverage.
+ids=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
   grep -qx "$unit" "$active" && echo "$id"
-done | xargs -P "$parallel" -I{} scripts/mutant_one.sh {} "$work"
+done)
+needs() {
+  local test kind first
+  test=$(awk -F'\t' -v id="$1" '$1 == id {print $7}' "$table")
+  read -r kind first _ <<< "$test"
+  case $kind in
+    top) echo "top_$first" ;;
+    unit) dv/tb/run_unit_tests.sh --list | awk -v test="$first" '$2 == test {print "unit_" $1}' | uniq ;;
+  esac
+}
+{
+  for seed in $(for id in $ids; do needs "$id"; done | sort -u); do
+    case $seed in
+      top_*)
+        [ ! -x "build/top/${seed#top_}/Valy_top" ] || continue
+        command="ALY_COVERAGE=0 dv/tb/top/build.sh ${seed#top_}"
+        ;;
+      unit_*)
+        [ ! -x "build/unit/${seed#unit_}/Vtb_${seed#unit_}" ] || continue
+        command="ALY_COVERAGE=0 dv/tb/run_unit_tests.sh --build ${seed#unit_}"
+        ;;
+    esac
+    echo "mutants: building the $seed testbench first" >&2
+    printf 'seed.%s\t-\t100000\t1\t%s\n' "$seed" "$command"
+  done
+} > "$work/seeds.tsv"
+
+# run the active rows, longest first, in one pool with the seed builds
+{
+  cat "$work/seeds.tsv"
+  for id in $ids; do
+    after=$(for seed in $(needs "$id"); do
+      grep -q "^seed\.$seed	" "$work/seeds.tsv" && echo "seed.$seed"
+    done | paste -sd, -)
+    printf 'mutant.%s\t%s\t%s\t1\tscripts/mutant_one.sh %s %s\n' \
+      "$id" "${after:--}" "$(expected "mutant.$id" 100)" "$id" "$work"
+  done
+} > "$work/jobs.tsv"
+echo "mutants: $(echo $ids | wc -w) mutants in $cores slots, longest first"
+python3 scripts/pool.py "$cores" "$work/pool" < "$work/jobs.tsv"
+cat "$work"/pool/mutant.*.out
 
 killed=$(cat "$work"/*.result 2>/dev/null | grep -c "^killed" || true)
 equivalent=$(cat "$work"/*.result 2>/dev/null | grep -c "^equivalent" || true)
@@ -67,7 +93,12 @@ if [ "$waived" -gt 2 ]; then
   survived=$((survived + waived))
 fi
 broken=$(cat "$work"/*.result 2>/dev/null | grep -c "^broken" || true)
-echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $survived survived, $broken not built or not applied"
+undecided=$(cat "$work"/*.result 2>/dev/null | grep -c "^undecided" || true)
+missing=0
+for id in $ids; do
+  [ -f "$work/$id.result" ] || { echo "mutant $id: no result"; missing=$((missing + 1)); }
+done
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $survived survived, $broken not built or not applied, $undecided not decided, $missing without a result"
 echo "mutants: took $(($(date +%s) - begin)) s"
-echo "$((killed + equivalent + waived)) passed, $((survived + broken)) failed"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+echo "$((killed + equivalent + waived)) passed, $((survived + broken + undecided + missing)) failed"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$undecided" -eq 0 ] && [ "$missing" -eq 0 ]
