@@ -108,7 +108,11 @@ Weaknesses
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time
-     - The last ``.ci/run`` (commit d906dc0, before the known-failure list named ``dfts_mixed_traffic`` seed 6) took 55 minutes 46 seconds on 8 cores, over the 30-minute aim, with a second ``.ci/run`` beside it for its first 29 minutes. Its test step took 1,704 s and its mutants 1,277 s. It exited 1 only because seed 6 was not yet listed. Neither the time on 8 cores alone nor the time on 2 cores has been measured since coverage and formal were added (51 minutes 56 seconds on 2 cores before).
+     - The last ``.ci/run`` (commit d906dc0, before the known-failure list named ``dfts_mixed_traffic`` seed 6) took 55 minutes 46 seconds on 8 cores, over the 30-minute aim, with a second ``.ci/run`` beside it for its first 29 minutes. Its test step took 1,704 s and its mutants 1,277 s. ``make test`` and ``make mutants`` now share the cores through ``scripts/pool.py``, and the mutants start from the test builds (``verification.rst``, Continuous integration). Only pieces of the new flow have been timed, on a machine loaded by other work, so neither the time on 8 cores nor the time on 2 cores is known.
+   * - run order before a full run
+     - ``dv/run_times.tsv`` holds the processor times of the small build's top-level runs, the ``aly_idft`` runs and a few builds only. Every other job starts in the default order of its suite, so a long run of the large build can start late and lengthen the end of ``make test`` until the file is refreshed from a full run.
+   * - unit cycle budget above the time-out
+     - The cycle budget of the ``aly_idft`` bench, 40 million cycles, would take about 1,300 s at the measured 30,000 cycles per processor second, past the 600 s time-out of ``run_unit_tests.sh``, while ``idft_cycles``, its longest run, needs 2.3 million. A fault that keeps the ports moving without finishing would therefore end on the time-out, which counts as not decided, not on the watchdog. The no-transfer limit of 200,000 cycles still catches a unit that stops. The ``aly_white`` budget of 60 million cycles has not been timed.
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL

@@ -86,6 +86,13 @@ selects tests by name.
    build/top/large/Valy_top +test=job_random +seed=3 \
      +verilator+rand+reset+2 +verilator+seed+3
 
+``make test`` calls the script one step at a time instead: ``--list``
+prints every run, ``--run TEST SEED`` runs one and leaves its result line
+beside its log, and ``--summary`` prints the result lines that the runs left
+and the count, without running anything. ``run_unit_tests.sh`` takes
+``--list``, ``--build BENCH``, ``--run BENCH TEST SEED`` and ``--summary``
+in the same way.
+
 Every flop starts from a random value (``+verilator+rand+reset+2``), and
 ``rst_n`` is held low for a random number of cycles. Before that first reset
 the testbench clocks the random state for four cycles with ``rst_n`` high and
@@ -394,7 +401,8 @@ You run the whole suite, or the tests whose name matches a pattern, with
      +verilator+rand+reset+2 +verilator+seed+2
 
 The script builds each testbench into ``build/unit/<unit>`` with
-``-j 2``, runs every test once per seed of the list at its top, writes a log
+``ALY_BUILD_JOBS`` compile jobs (2 by default), runs every test once per
+seed of the list at its top, writes a log
 per run to ``build/unit/logs`` (``small_<test>_<seed>.log`` for a small
 build), prints the ``RESULT`` lines of each run and ends with ``N passed, M failed``. It exits non-zero on any failure, and a
 build that fails, a missing binary, a crash or a time-out counts as a
@@ -3331,8 +3339,8 @@ seven times after the counts were cleared shows the effect.
 
 ``-fno-split`` also leaves some false combinational loops that splitting
 would have removed, which Verilator reports as UNOPTFLAT and settles by
-evaluating the loop again. The builds without
-coverage (``make mutants``) still split.
+evaluating the loop again. Builds without
+coverage still split.
 
 Running
 ~~~~~~~
@@ -3364,10 +3372,9 @@ printed for information and do not fail the target. A failure named in
 ``coverage <cover point>`` is printed as a known failure and does not fail
 the target.
 
-Mutants never count coverage. ``make mutants`` clears ``ALY_COVERAGE`` and
-starts its top-level mutants from a clean testbench that it builds in
-``build/clean``, because the one that ``make test`` leaves in
-``build/top`` counts coverage.
+The mutants start from the testbench builds that ``make test`` leaves, so
+they are built with the counters too. Their runs write no coverage file,
+and ``make coverage`` never reads them.
 
 Exclusions
 ~~~~~~~~~~
@@ -3636,13 +3643,6 @@ cold code without optimization, which took that file 54 s, and the rest at
 ``-O2`` as before. The small runs slow down more than the large ones,
 because writing the coverage file costs a fixed 0.1 to 0.2 s per run.
 
-``make mutants`` now builds a clean small testbench for its seed instead of
-taking the one that ``make test`` left, which adds one small build at
-``ALY_BUILD_JOBS``. No CI run with coverage has been made yet. From the
-figures above, ``make test`` should take about 1.3 times its 439 s on 8
-cores, and the whole of ``.ci/run`` about 22 minutes on 8 cores and about
-65 minutes on 2, inside the 30 and 120 minutes that CI allows.
-
 Mutants
 -------
 
@@ -3650,12 +3650,23 @@ The mutants are deliberate test bugs: one-line faults applied to a copy of
 the repository and run against the test named in their row of
 ``dv/mutants/table.tsv``, which must fail. ``dv/mutants/README.rst`` gives
 the rules of the draw. ``make mutants`` runs the rows of the units listed
-in ``dv/mutants/active.txt``, one copy for every two cores at a time
-(``MUTANT_JOBS`` overrides this), and prints one line per mutant and a
-summary. A top-level mutant starts from a copy of the clean testbench build
-in ``build/top``, which ``make mutants`` builds first if it is missing.
-Generated files that the fault leaves unchanged keep their old timestamps,
-so make recompiles only the few files that differ.
+in ``dv/mutants/active.txt`` as jobs of ``scripts/pool.py`` (see
+`Continuous integration`_), longest first, and prints one line per mutant
+and a summary. Each mutant starts from a copy of the testbench build that
+``make test`` left in ``build/top/<build>`` or ``build/unit/<bench>``, and
+a missing one is built first, without coverage. The copy is built with
+coverage when its seed has it. Generated files that the fault leaves
+unchanged keep the seed's timestamps, so make recompiles only the few files
+that differ. A top-level row runs its test on its build. A unit row runs its
+test and seed on every bench that lists the test, the large build's first,
+and the mutant is caught only if the test fails on all of them.
+
+``scripts/run_one.sh`` gives each run its verdict. A mutant is killed only
+when the testbench prints its own FAIL line, for a failed check, a design
+assertion or the cycle watchdog. A mutant that does not build counts as not
+built. A run that reaches the time-out (1,200 s at the top level, 600 s in
+the unit benches) or ends without a FAIL line, as a crash does, counts as
+not decided. Both fail ``make mutants``.
 
 30 rows are in the table. M19 and M23 left it when the K-best engine was
 rewritten and their lines were gone, and they are kept with that reason in
@@ -3688,20 +3699,6 @@ large build runs them, ``dfts_lte_two_codewords`` kills it: its LTE-A
 4 × 1,200 job sits exactly at the DFT-spread load limit, and the mutant
 rejects it with field code 8 (``scripts/mutant_one.sh M03``, 364 s).
 
-A run of ``.ci/run`` in a fresh clone with an empty HOME on 8 cores took
-22 minutes 27 seconds: 91 s for lint and elaboration, 601 s for ``make
-test`` (413 passed, 0 failed), 1 s for ``make coverage`` (lines a known
-failure), 66 s for ``make formal`` (6 proofs passed) and 582 s for ``make
-mutants`` (25 killed, 3 proved equivalent, 2 waived). M03 was still waived
-in that run; it has since been moved to a killing test, checked alone with
-``scripts/mutant_one.sh``. Two synthesis runs on two of the cores ran
-beside it, so an idle machine will be faster. On 2 cores the CI was last
-measured before coverage and formal were added, at 51 minutes 56 seconds
-(``taskset -c 6,7``, sharing the cores with other work). Since then ``make
-test`` has grown from 439 s to 601 s on 8 cores, with coverage counting
-and 75 more runs, and ``make formal`` has been added. A 2-core run has not
-been measured since, so its margin under the CI limit of 120 minutes is
-not known.
 
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
@@ -4101,3 +4098,161 @@ not been read, so ``a_head_kept`` itself has not been seen to fail. The
 simulation assertions added with it (``a_flight_count``, ``a_head_kept``,
 ``a_vector_order``, ``a_vector_count``) hold in the ``kb`` unit tests and
 have not been tried against a fault.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs make, g++, Python 3, NumPy and py3gpp, stops at once if
+a simulator, synthesis tool or solver of the machine image is missing, sets
+``ALY_BUILD_JOBS`` to the number of cores and runs the test command of the
+README. Lint and elaboration (``make -j 4 lint elab``) run beside ``make
+test``, and their log, ``build/lint_elab.log``, is printed when both have
+ended. ``make coverage``, ``make formal`` and ``make mutants`` then run one
+after the other. The proofs run alone because their time limit is in
+wall-clock seconds. Each step prints its run time, and the run fails if any
+step fails.
+
+Job slots
+~~~~~~~~~
+
+``make test`` and ``make mutants`` hand their work to ``scripts/pool.py``,
+which runs a list of jobs in ``ALY_BUILD_JOBS`` slots. The slots are also the tokens of a GNU make jobserver that
+the pool passes to every job in ``MAKEFLAGS``, so the make of a Verilator
+build takes more slots from the same pool for its compiles and returns each
+one when its compile ends. Builds and runs therefore share the cores without
+oversubscribing them, and a build can use every core that the runs leave
+free. ``dv/tb/top/build.sh`` and ``dv/tb/run_unit_tests.sh`` leave out
+their own ``-j`` when the pool has set ``ALY_JOBSERVER`` to 1, because an
+explicit ``-j`` turns the jobserver off.
+
+A job holds one slot, or more if it starts processes of its own, and it
+can wait for others. Of the jobs that are ready, the one with the most
+processor seconds in ``dv/run_times.tsv`` starts first, and every build is
+placed ahead of every run. A job missing from the file starts after those
+listed, in list order. The file sets the order and nothing else. The pool
+prints a line for every job that ends, with its wall-clock and processor
+seconds and the last line of its output, and writes the same figures to
+``times.tsv`` in its folder. After a full run you can refresh the file with
+
+.. code-block:: sh
+
+   (head -n 2 dv/run_times.tsv
+    awk -F'\t' 'FNR > 1 {print $1 "\t" $3}' build/test/pool/times.tsv \
+      build/mutants/pool/times.tsv | sort -t$'\t' -k2,2nr) > build/run_times.tsv
+   mv build/run_times.tsv dv/run_times.tsv
+
+``scripts/run_tests.sh`` gives the pool these jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - command
+     - waits for
+     - count
+   * - ``build.top_<build>``
+     - ``dv/tb/top/build.sh <build>``
+     -
+     - 2
+   * - ``build.unit_<bench>``
+     - ``dv/tb/run_unit_tests.sh --build <bench>``
+     -
+     - 9
+   * - ``top_<build>.<test>.<seed>``
+     - ``dv/tb/top/run_tests.sh <build> --run <test> <seed>``
+     - its build
+     - 257
+   * - ``unit_<bench>.<test>.<seed>``
+     - ``dv/tb/run_unit_tests.sh --run <bench> <test> <seed>``
+     - its bench
+     - 147
+   * - ``model``
+     - ``dv/tests/model/run.sh``
+     -
+     - 1
+   * - ``target3``
+     - ``python3 dv/tests/target3/run.py --processes 3``, holding three
+       slots (fewer on fewer cores)
+     -
+     - 1
+
+When the pool is done, the ``--summary`` step of each suite gathers the
+result lines of its runs into ``build/test/<suite>.log``, and a run that
+left no result line fails as ``no result``. The known failures are then
+checked and the coverage is merged as before. Each testbench is built once,
+with coverage, and serves both ``make test`` and ``make coverage``. Every
+assertion is compiled into it, as in a build without coverage.
+
+``make mutants`` gives the pool one job per active row (``scripts/mutant_one.sh
+<id>``) and, when a seed build is missing, a build job that the rows of
+that build wait for.
+
+Run times
+~~~~~~~~~
+
+The last full ``.ci/run`` (commit d906dc0, before the pool) took 55
+minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
+first 29 minutes: 233 s for lint and elaboration, 1,704 s for ``make test``
+(421 runs), 3 s for coverage, 129 s for the proofs and 1,277 s for the 30
+mutants. In that flow the five suites of ``make test`` ran side by side
+with half of the cores each for the two top-level builds and their runs, so
+up to three compiles of ``ALY_BUILD_JOBS`` / 2 jobs and two sets of runs
+competed for the cores. The unit suite built its nine benches one after the
+other and ran its 147 runs one at a time. ``make mutants`` built a clean
+testbench of both builds before its first mutant, and every copy compiled
+the Verilator runtime again because its makefile named another root.
+
+The flow of this section has not yet been timed as a whole. The pieces
+below were measured with ``/usr/bin/time`` or the pool's ``times.tsv`` on
+the 8-core machine while seven synthesis runs at a higher priority and
+other builds held the load average between 20 and 26, so the wall-clock
+times are long and the processor times compare best.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - command
+     - processor time (wall-clock)
+   * - small top-level build with coverage, ``-j 2``
+     - ``ALY_COVERAGE=1 dv/tb/top/build.sh small``
+     - 537 s (2,582 s)
+   * - large top-level build with coverage, ``-j 2``, stopped half way
+     - ``ALY_COVERAGE=1 dv/tb/top/build.sh large``
+     - 57 s to verilate, 843 s for 50 of its 100 objects
+   * - ``aly_idft`` bench with coverage, one slot
+     - ``dv/tb/run_unit_tests.sh --build idft`` in the pool
+     - 102 s (477 s)
+   * - the 18 ``aly_idft`` runs, one slot
+     - ``dv/tb/run_unit_tests.sh --run idft ...`` in the pool
+     - 155 s, ``idft_cycles`` 71 s of it
+   * - the 103 top-level runs of the small build, three slots
+     - ``dv/tb/top/run_tests.sh small --run ...`` in the pool
+     - 96 s (97 s), all passed
+   * - model self-checks
+     - ``dv/tests/model/run.sh``
+     - 121 s
+   * - mutant M26 before, clean ``aly_idft`` build without coverage and
+       ``idft_sizes`` seeds 1 to 3
+     - ``scripts/mutant_one.sh M26`` of commit e8ae259
+     - 66 s (474 s), killed
+   * - mutant M26 after, copy of the coverage build and seed 1
+     - ``scripts/mutant_one.sh M26``
+     - 13 s (180 s), killed by a design assertion, one generated file
+       compiled again
+   * - mutant M05 after, copy of the small coverage build
+     - ``scripts/mutant_one.sh M05``
+     - 33 s (132 s), killed by 18 data mismatches
+   * - mutant M04 after, copy of the small coverage build
+     - ``scripts/mutant_one.sh M04``
+     - 34 s (136 s), survived, as its waiver says
+   * - the four ``aly_idft`` mutants through ``make mutants``, two slots
+     - ``scripts/mutants.sh`` with only ``aly_idft`` active, in a copy of
+       the tree
+     - 190 s (344 s), four killed
+
+Most of a top-level mutant's time is the verilation of the small build
+(about 25 s), because a fault changes one or two generated files. The
+copies of the four ``aly_idft`` mutants were seeded from a build made in
+another folder, so they compiled the Verilator runtime again (about 30 s
+each), which a run in one checkout does not.
