@@ -4116,8 +4116,9 @@ Job slots
 ~~~~~~~~~
 
 ``make test`` and ``make mutants`` hand their work to ``scripts/pool.py``,
-which runs a list of jobs in ``ALY_BUILD_JOBS`` slots. The slots are also the tokens of a GNU make jobserver that
-the pool passes to every job in ``MAKEFLAGS``, so the make of a Verilator
+which runs a list of jobs in ``ALY_BUILD_JOBS`` slots. The slots are also
+the tokens of a GNU make jobserver that the pool passes to every job in
+``MAKEFLAGS``, so the make of a Verilator
 build takes more slots from the same pool for its compiles and returns each
 one when its compile ends. Builds and runs therefore share the cores without
 oversubscribing them, and a build can use every core that the runs leave
@@ -4128,8 +4129,11 @@ explicit ``-j`` turns the jobserver off.
 A job holds one slot, or more if it starts processes of its own, and it
 can wait for others. Of the jobs that are ready, the one with the most
 processor seconds in ``dv/run_times.tsv`` starts first, and every build is
-placed ahead of every run. A job missing from the file starts after those
-listed, in list order. The file sets the order and nothing else. The pool
+placed ahead of every run. A job missing from the file gets a default:
+30 s for a run of the large build, 10 s for a unit run, 3 s for a run of
+the small build, 100 s for a mutant, and 1,000 s or 100 s for a top-level or
+unit build. Jobs with equal seconds start in list order. The file sets the
+order and nothing else. The pool
 prints a line for every job that ends, with its wall-clock and processor
 seconds and the last line of its output, and writes the same figures to
 ``times.tsv`` in its folder. After a full run you can refresh the file with
@@ -4194,11 +4198,11 @@ The last full ``.ci/run`` (commit d906dc0, before the pool) took 55
 minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
 first 29 minutes: 233 s for lint and elaboration, 1,704 s for ``make test``
 (421 runs), 3 s for coverage, 129 s for the proofs and 1,277 s for the 30
-mutants. In that flow the five suites of ``make test`` ran side by side
-with half of the cores each for the two top-level builds and their runs, so
-up to three compiles of ``ALY_BUILD_JOBS`` / 2 jobs and two sets of runs
-competed for the cores. The unit suite built its nine benches one after the
-other and ran its 147 runs one at a time. ``make mutants`` built a clean
+mutants. In that flow the five suites of ``make test`` ran side by side.
+The two top-level suites and the unit suite each compiled with half of the
+cores, so the three builds asked for one and a half times the cores at the
+start. The unit suite built its nine benches one after the other and ran
+its 147 runs one at a time. ``make mutants`` built a clean
 testbench of both builds before its first mutant, and every copy compiled
 the Verilator runtime again because its makefile named another root.
 

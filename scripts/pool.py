@@ -66,6 +66,19 @@ def main():
         print("pool: no job listed")
         return 1
 
+    # Make reads a FIFO jobserver from version 4.4 on, and an older one would
+    # quietly build on one core.
+    try:
+        version = subprocess.run(["make", "--version"], capture_output=True, text=True).stdout
+    except FileNotFoundError:
+        print("pool: make not found")
+        return 1
+    words = version.split()
+    number = words[2] if len(words) > 2 and words[:2] == ["GNU", "Make"] else "0"
+    if tuple(int(part) for part in number.split(".")[:2] if part.isdigit()) < (4, 4):
+        print(f"pool: GNU make 4.4 or later is needed for its jobserver, found {number}")
+        return 1
+
     # Hand the slots out as GNU make jobserver tokens. A job holds one token
     # while it runs, and any make it starts takes more from the same FIFO.
     fifo = logs / "jobserver.fifo"

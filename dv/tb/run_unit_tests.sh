@@ -160,7 +160,7 @@ build() {
       previous=$ALY_REUSE/$name/$(basename "$file")
       if cmp -s "$file" "$previous"; then
         touch -r "$previous" "$file"
-      elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] &&
+      elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
         sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
         touch -r "$previous" "$file"
       fi

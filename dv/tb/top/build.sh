@@ -88,7 +88,7 @@ if [ -n "${ALY_REUSE:-}" ]; then
     previous=$ALY_REUSE/$(basename "$file")
     if cmp -s "$file" "$previous"; then
       touch -r "$previous" "$file"
-    elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] &&
+    elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
       sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
       touch -r "$previous" "$file"
     fi
