@@ -3699,7 +3699,6 @@ large build runs them, ``dfts_lte_two_codewords`` kills it: its LTE-A
 4 × 1,200 job sits exactly at the DFT-spread load limit, and the mutant
 rejects it with field code 8 (``scripts/mutant_one.sh M03``, 364 s).
 
-
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
@@ -4118,9 +4117,8 @@ Job slots
 ``make test`` and ``make mutants`` hand their work to ``scripts/pool.py``,
 which runs a list of jobs in ``ALY_BUILD_JOBS`` slots. The slots are also
 the tokens of a GNU make jobserver that the pool passes to every job in
-``MAKEFLAGS``, so the make of a Verilator
-build takes more slots from the same pool for its compiles and returns each
-one when its compile ends. Builds and runs therefore share the cores without
+``MAKEFLAGS``, so the make of a Verilator build takes more slots from the
+same pool for its compiles and returns each one when its compile ends. Builds and runs therefore share the cores without
 oversubscribing them, and a build can use every core that the runs leave
 free. ``dv/tb/top/build.sh`` and ``dv/tb/run_unit_tests.sh`` leave out
 their own ``-j`` when the pool has set ``ALY_JOBSERVER`` to 1, because an
@@ -4198,13 +4196,18 @@ The last full ``.ci/run`` (commit d906dc0, before the pool) took 55
 minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
 first 29 minutes: 233 s for lint and elaboration, 1,704 s for ``make test``
 (421 runs), 3 s for coverage, 129 s for the proofs and 1,277 s for the 30
-mutants. In that flow the five suites of ``make test`` ran side by side.
-The two top-level suites and the unit suite each compiled with half of the
-cores, so the three builds asked for one and a half times the cores at the
-start. The unit suite built its nine benches one after the other and ran
-its 147 runs one at a time. ``make mutants`` built a clean
-testbench of both builds before its first mutant, and every copy compiled
-the Verilator runtime again because its makefile named another root.
+mutants. On 2 cores ``.ci/run`` was last measured before coverage and the
+proofs were added, at 51 minutes 56 seconds (``taskset -c 6,7``, with other
+work on the same cores).
+
+Before the pool, the five suites of ``make test`` ran side by side. The two
+top-level suites and the unit suite each compiled with half of the cores,
+so the three builds asked for one and a half times the cores at the start,
+and the unit suite built its nine benches one after the other and ran its
+147 runs one at a time. ``make mutants`` built a clean testbench of both
+builds before its first mutant. Every top-level copy compiled the Verilator
+runtime again, because its makefile named another root, and every unit
+mutant built its benches from scratch and ran every seed of its test.
 
 The flow of this section has not yet been timed as a whole. The pieces
 below were measured with ``/usr/bin/time`` or the pool's ``times.tsv`` on
@@ -4254,6 +4257,13 @@ times are long and the processor times compare best.
      - ``scripts/mutants.sh`` with only ``aly_idft`` active, in a copy of
        the tree
      - 190 s (344 s), four killed
+
+``scripts/run_tests.sh`` itself was run in a copy of the tree cut down to
+five top-level runs of the small build and the four ``arith`` runs, with
+stand-ins for the model and target 3 suites. It printed ``11 passed, 0
+failed`` after the pool, the summaries, the known-failure check and the
+coverage merge, so the steps around the pool work, but it says nothing of
+the time of the whole suite.
 
 Most of a top-level mutant's time is the verilation of the small build
 (about 25 s), because a fault changes one or two generated files. The
