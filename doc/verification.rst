@@ -4250,6 +4250,10 @@ times are long and the processor times compare best.
    * - mutant M05 after, copy of the small coverage build
      - ``scripts/mutant_one.sh M05``
      - 33 s (132 s), killed by 18 data mismatches
+   * - mutant M11 after, copies of the ``aly_qr`` coverage builds of both
+       builds
+     - ``scripts/mutant_one.sh M11``
+     - 48 s (298 s), killed on both benches
    * - mutant M04 after, copy of the small coverage build
      - ``scripts/mutant_one.sh M04``
      - 34 s (136 s), survived, as its waiver says

@@ -113,6 +113,7 @@ def main():
         # start the longest ready job for every free token
         ready = sorted((job for job in waiting if all(other in finished for other in job.after)),
                        key=lambda job: (-job.seconds, job.order))
+        short = False
         for job in ready:
             width = min(job.width, slots)
             try:
@@ -121,6 +122,7 @@ def main():
                 break
             if len(token) < width:
                 os.write(tokens, token)
+                short = True
                 break
             job.token = token
             job.begin = time.monotonic()
@@ -145,8 +147,10 @@ def main():
                 return 1
             continue
 
-        # wait for a job to end, or for a token if a ready job needs one
-        if any(job in waiting for job in ready):
+        # Wait for a job to end, or for a token if a ready job needs one. A
+        # job that needs more tokens than are free polls, because the FIFO
+        # stays readable.
+        if not short and any(job in waiting for job in ready):
             select.select([tokens], [], [], 0.2)
         else:
             time.sleep(0.2)
