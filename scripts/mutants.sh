@@ -59,8 +59,14 @@ needs() {
     after=$(for seed in $(needs "$id"); do
       grep -q "^seed\.$seed	" "$work/seeds.tsv" && echo "seed.$seed"
     done | paste -sd, -)
+    # a row never measured starts early if it runs on the large build or is a proof
+    case $(awk -F'\t' -v id="$id" '$1 == id {print $7}' "$table") in
+      "top large "*) default=600 ;;
+      proof*) default=300 ;;
+      *) default=100 ;;
+    esac
     printf 'mutant.%s\t%s\t%s\t1\tscripts/mutant_one.sh %s %s\n' \
-      "$id" "${after:--}" "$(expected "mutant.$id" 100)" "$id" "$work"
+      "$id" "${after:--}" "$(expected "mutant.$id" "$default")" "$id" "$work"
   done
 } > "$work/jobs.tsv"
 echo "mutants: $(echo $ids | wc -w) mutants in $cores slots, longest first"
