@@ -4129,8 +4129,9 @@ can wait for others. Of the jobs that are ready, the one with the most
 processor seconds in ``dv/run_times.tsv`` starts first, and every build is
 placed ahead of every run. A job missing from the file gets a default:
 30 s for a run of the large build, 10 s for a unit run, 3 s for a run of
-the small build, 100 s for a mutant, and 1,000 s or 100 s for a top-level or
-unit build. Jobs with equal seconds start in list order. The file sets the
+the small build, 1,000 s or 100 s for a top-level or unit build, and 600 s
+for a mutant on the large build, 300 s for a proved mutant and 100 s for
+any other. Jobs with equal seconds start in list order. The file sets the
 order and nothing else. The pool
 prints a line for every job that ends, with its wall-clock and processor
 seconds and the last line of its output, and writes the same figures to
@@ -4224,12 +4225,15 @@ times are long and the processor times compare best.
    * - small top-level build with coverage, ``-j 2``
      - ``ALY_COVERAGE=1 dv/tb/top/build.sh small``
      - 537 s (2,582 s)
-   * - large top-level build with coverage, ``-j 2``, stopped half way
+   * - large top-level build with coverage, ``-j 2``, stopped unfinished
      - ``ALY_COVERAGE=1 dv/tb/top/build.sh large``
-     - 57 s to verilate, 843 s for 50 of its 100 objects
+     - 57 s to verilate, 971 s for 56 of its 100 objects
    * - ``aly_idft`` bench with coverage, one slot
      - ``dv/tb/run_unit_tests.sh --build idft`` in the pool
      - 102 s (477 s)
+   * - ``aly_qr`` benches of both builds with coverage, three slots
+     - ``dv/tb/run_unit_tests.sh --build qr`` and ``qr_small`` in the pool
+     - 175 s (391 s) and 94 s (222 s)
    * - the 18 ``aly_idft`` runs, one slot
      - ``dv/tb/run_unit_tests.sh --run idft ...`` in the pool
      - 155 s, ``idft_cycles`` 71 s of it
