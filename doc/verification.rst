@@ -4214,7 +4214,9 @@ The flow of this section has not yet been timed as a whole. The pieces
 below were measured with ``/usr/bin/time`` or the pool's ``times.tsv`` on
 the 8-core machine while seven synthesis runs at a higher priority and
 other builds held the load average between 20 and 26, so the wall-clock
-times are long and the processor times compare best.
+times are long and the processor times compare best. The RTL, testbenches
+and tests were those of commit e8ae259, which the new scripts leave as they
+are.
 
 .. list-table::
    :header-rows: 1
