@@ -68,7 +68,7 @@ expected() {
 }
 
 # list every build and run for scripts/pool.py
-jobs() {
+list_jobs() {
   local build test seed name unit default
   for build in large small; do
     default=3
@@ -98,7 +98,7 @@ jobs() {
 }
 
 mkdir -p "$pool"
-jobs > "$pool/jobs.tsv"
+list_jobs > "$pool/jobs.tsv"
 echo "test: $(grep -c . "$pool/jobs.tsv") jobs in $cores slots, longest first"
 python3 scripts/pool.py "$cores" "$pool" < "$pool/jobs.tsv"
 echo "test: run times of every job in $pool/times.tsv"
