@@ -4245,6 +4245,9 @@ are.
    * - model self-checks
      - ``dv/tests/model/run.sh``
      - 121 s
+   * - fixed-point loss, quick mode, three processes
+     - ``python3 dv/tests/target3/run.py --processes 3``
+     - 587 s (969 s), 12 passed
    * - mutant M26 before, clean ``aly_idft`` build without coverage and
        ``idft_sizes`` seeds 1 to 3
      - ``scripts/mutant_one.sh M26`` of commit e8ae259
