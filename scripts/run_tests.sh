@@ -111,10 +111,11 @@ dv/tb/run_unit_tests.sh --summary >"$out/unit.log" 2>&1
 cp "$pool/model.out" "$out/model.log" 2>/dev/null
 cp "$pool/target3.out" "$out/target3.log" 2>/dev/null
 
-# show the end of every build that failed, whose runs then fail
-awk -F'\t' '$1 ~ /^build\./ && $4 != 0 {print $1}' "$pool/times.tsv" | while read -r name; do
+# count every build that failed and show the end of its output
+for name in $(awk -F'\t' '$1 ~ /^build\./ && $4 != 0 {print $1}' "$pool/times.tsv"); do
   echo "test: $name failed, the end of $pool/$name.out follows"
   tail -n 20 "$pool/$name.out"
+  failed=$((failed + 1))
 done
 
 for name in model unit target3 top_large top_small; do

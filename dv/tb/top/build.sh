@@ -37,13 +37,15 @@ params="-GNUM_LAYERS=$1 -GNUM_ANTENNAS=$2 -GNUM_ENGINES=$3 -GKBEST_MAX=$4 -GPRB_
 [ "$top" = aly_top ] || params=""
 out=${ALY_OUT:-build/top/$build}
 
+# remove the old binary, so a failed build cannot run stale tests
+mkdir -p "$out"
+rm -f "$out/coverage.stamp" "$out/Valy_top"
+
 # ALY_COVERAGE=1 counts lines, branches and cover points, and leaves a
-# stamp so that the mutants never start from this build.
+# stamp so that a mutant copied from this build is built the same way.
 coverage=""
 optimize="-O2"
 make_options=""
-mkdir -p "$out"
-rm -f "$out/coverage.stamp"
 if [ "${ALY_COVERAGE:-0}" = 1 ]; then
   # Keep every always_comb block whole (-fno-split). Verilator 5.052 splits a
   # block without run-time branches into its statements, and the line
