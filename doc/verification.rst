@@ -4179,9 +4179,12 @@ seconds and the last line of its output, and writes the same figures to
      -
      - 1
 
-When the pool is done, the ``--summary`` step of each suite gathers the
-result lines of its runs into ``build/test/<suite>.log``, and a run that
-left no result line fails as ``no result``. The known failures are then
+A run waits for its build but starts even if the build failed, and then
+fails because the build removed the old binary first. When the pool is
+done, the ``--summary`` step of each suite gathers the result lines of its
+runs into ``build/test/<suite>.log``, and a run that left no result line
+fails as ``no result``. A failed build counts as one more failure, and the
+end of its output is printed. The known failures are then
 checked and the coverage is merged as before. Each testbench is built once,
 with coverage, and serves both ``make test`` and ``make coverage``. Every
 assertion is compiled into it, as in a build without coverage.
