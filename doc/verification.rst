@@ -4261,7 +4261,8 @@ are.
        compiled again
    * - mutant M05 after, copy of the small coverage build
      - ``scripts/mutant_one.sh M05``
-     - 33 s (132 s), killed by 18 data mismatches
+     - 33 s (132 s), and 28 s (42 s) again once ``build.sh`` removed the
+       old binary first, killed by 18 data mismatches both times
    * - mutant M11 after, copies of the ``aly_qr`` coverage builds of both
        builds
      - ``scripts/mutant_one.sh M11``
