@@ -77,7 +77,7 @@ pnr:
 # OpenSTA power of the small build's unit netlists at one-third load, outside
 # CI. NETLISTS names a synthesis folder of the small build; without it the
 # units missing from $(BUILD)/syn/small are synthesized first.
-POWER_UNITS := aly_rd aly_cfg aly_pm aly_llr aly_lin aly_wr aly_qr aly_mmse aly_kb_array
+POWER_UNITS := aly_rd aly_cfg aly_pm aly_llr aly_lin aly_wr aly_qr aly_mmse aly_kb_dispatch aly_kb aly_kb_collect
 
 power:
 	@if [ -z "$(NETLISTS)" ]; then \

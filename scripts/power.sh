@@ -9,7 +9,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 if [ $# -gt 0 ]; then
   units=("$@")
 else
-  units=(aly_rd aly_cfg aly_pm aly_llr aly_lin aly_wr aly_qr aly_mmse aly_kb_array)
+  units=(aly_rd aly_cfg aly_pm aly_llr aly_lin aly_wr aly_qr aly_mmse aly_kb_dispatch aly_kb aly_kb_collect)
 fi
 test=power_one_third
 seed=${ALY_POWER_SEED:-0}
@@ -170,23 +170,39 @@ done
 echo
 echo "power: $test seed $seed, $(sed -n 's/^cycles //p' "$work/gates.txt") cycles of the small build at one-third load"
 echo "power: typical corner, no clock tree (pre-placement netlists), zero-delay simulation without glitches"
-printf "%-14s %10s %10s %10s %10s %10s %10s\n" unit internal switching leakage macros total gate_open
+printf "%-15s %10s %10s %10s %10s %10s %10s\n" unit internal switching leakage macros total gate_open
+rm -f "$work/rows.txt"
 for unit in "${covered[@]}"; do
-  awk -v unit="$unit" -v gate="$(awk -v u="$unit" '$1 == u {print $3}' "$work/gates.txt")" '
+  row=$(awk -v unit="$unit" -v gate="$(awk -v u="$unit" '$1 == u {print $3}' "$work/gates.txt")" '
     $1 == "Macro" { macro = $5 }
     $1 == "Total" { internal = $2; switching = $3; leakage = $4; total = $5; found = 1 }
     END {
       if (!found) exit 1
       # the totals hold the macros, so take them out of each column
-      printf "%-14s %10.4f %10.4f %10.4f %10.4f %10.4f %9.1f%%\n", unit,
+      printf "%-15s %10.4f %10.4f %10.4f %10.4f %10.4f %9.1f%%\n", unit,
         1e3 * (internal - mi), 1e3 * (switching - ms), 1e3 * (leakage - ml), 1e3 * macro,
         1e3 * total, 100 * gate
     }
-    $1 == "Macro" { mi = $2; ms = $3; ml = $4 }' "$work/$unit/power.txt" || {
+    $1 == "Macro" { mi = $2; ms = $3; ml = $4 }' "$work/$unit/power.txt") || row=""
+  if [ -n "$row" ]; then
+    echo "$row" | tee -a "$work/rows.txt"
+  else
     echo "power: $unit FAILED, unparsed power report"
     failed=$((failed + 1))
-  }
+  fi
 done
+
+# The K-best array of the small build is its dispatcher, one engine and its
+# collector, synthesized apart, so its row is their sum.
+if [ "$(grep -cE "^aly_kb(_dispatch|_collect)? " "$work/rows.txt" 2>/dev/null)" = 3 ]; then
+  awk '$1 ~ /^aly_kb(_dispatch|_collect)?$/ {
+      for (column = 2; column <= 6; column++) sum[column] += $column
+      if ($1 == "aly_kb") gate = $7
+    }
+    END {
+      printf "%-15s %10.4f %10.4f %10.4f %10.4f %10.4f %10s\n", "aly_kb_array", sum[2], sum[3], sum[4], sum[5], sum[6], gate
+    }' "$work/rows.txt"
+fi
 echo "power: milliwatts; gate_open is the fraction of cycles with an edge on the unit's own clock"
 
 for unit in "${absent[@]}"; do

@@ -8,16 +8,21 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from make_tb import ports  # noqa: E402
 
 SCOPE = ("TOP", "aly_top_small", "u_top")
+
+# The small build's K-best array is synthesized as three tops, so its
+# dispatcher, its one engine and its collector each replay their own scope.
 INSTANCES = {
-    "aly_pm": "u_pm",
-    "aly_cfg": "u_cfg",
-    "aly_rd": "u_rd",
-    "aly_qr": "u_qr",
-    "aly_mmse": "u_mmse",
-    "aly_lin": "u_lin",
-    "aly_kb_array": "u_kb_array",
-    "aly_llr": "u_llr",
-    "aly_wr": "u_wr",
+    "aly_pm": ("u_pm",),
+    "aly_cfg": ("u_cfg",),
+    "aly_rd": ("u_rd",),
+    "aly_qr": ("u_qr",),
+    "aly_mmse": ("u_mmse",),
+    "aly_lin": ("u_lin",),
+    "aly_kb_dispatch": ("u_kb_array", "u_dispatch"),
+    "aly_kb": ("u_kb_array", "g_engine[0]", "u_kb"),
+    "aly_kb_collect": ("u_kb_array", "u_collect"),
+    "aly_llr": ("u_llr",),
+    "aly_wr": ("u_wr",),
 }
 CLOCKS = ("clk", "engine_clk")
 
@@ -99,7 +104,7 @@ def main():
 
             # the unit's own clock is its engine clock where it has one
             own = "engine_clk" if "engine_clk" in index else "clk"
-            scope = SCOPE + (INSTANCES[unit],)
+            scope = SCOPE + INSTANCES[unit]
             traced = set()
             for code, names in codes.items():
                 for where, name, width in names:
