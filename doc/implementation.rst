@@ -1313,6 +1313,22 @@ check fail on the X state. Data outputs are not judged, but the check
 lists those still unknown after reset, so that you can see that each is a
 payload qualified by a control output.
 
+To check the unit netlists of a whole ``scripts/synth.sh`` run, you give
+``scripts/netlist.sh`` the build and the work folder of that run:
+
+.. code-block:: sh
+
+   scripts/netlist.sh small <work> build/netlist/small
+   scripts/netlist.sh large <work> build/netlist/large aly_lin aly_rd
+
+It checks one unit after another and writes a line per unit to
+``summary.txt`` in its own work folder, with the verdict, the number of
+control outputs, the unknown data outputs, the wall time and the peak
+resident memory. Each check runs under a virtual memory limit of
+``ALY_NETLIST_LIMIT`` kB (14,000,000 by default), so a netlist too large
+for the machine stops with an allocation error instead of taking memory
+from other jobs. The script fails if any unit fails or has no netlist.
+
 The register-file and SRAM macros are simulated with the behavioural
 models in ``dv/netlist/aly_macro_models.v``, written for this check. The
 platform ships Verilog models of these macros, but they drive X on a cycle
@@ -1324,113 +1340,216 @@ The netlist of ``aly_top`` is not simulated, because whole-design synthesis
 does not finish on this machine. The top-level test on the netlist that the
 release criteria ask for has therefore not been run.
 
-Every unit netlist of commit ``d30ff0d`` that finished synthesis has been
-checked (``dv/netlist/run.sh <netlist> <unit> <work>``, on the
-``1_2_yosys.v`` of ``scripts/synth.sh``). Memory is the peak resident
-memory of the check, which grows by about 10 kB per cell.
+The unit netlists of commit ``e8ae259`` were checked as their synthesis
+finished, one check at a time, by
+``scripts/netlist.sh <build> <work> build/netlist/<build> <unit>`` on the
+``1_2_yosys.v`` of ``scripts/synth.sh``. Time is the wall time of compile
+and simulation on the shared machine, with the synthesis runs beside it,
+and memory is the peak resident memory of the check.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - build
+     - cells
      - control outputs
      - data outputs unknown after reset
      - result
+     - time (s)
      - memory (GB)
    * - ``aly_pm``
      - large
+     - 5,805
      - 8
      - none
      - pass
+     - 11
+     - 0.09
+   * - ``aly_kb_collect``
+     - large
+     - 7,337
+     - 4
+     - ``array_llr_item``
+     - pass
+     - 16
      - 0.09
    * - ``aly_cfg``
      - large
+     - 12,482
      - 11
-     - ``s_axil_rdata``, ``cfg_all_job``, ``cfg_rd_start_ctx``
+     - ``cfg_all_job``, ``cfg_rd_start_ctx``, ``s_axil_rdata``
      - pass
+     - 33
      - 0.15
+   * - ``aly_kb_dispatch``
+     - large
+     - 24,589
+     - 5
+     - ``disp_coll_bypass_llr``, ``disp_coll_order``, ``disp_kb_vector``
+     - pass
+     - 35
+     - 0.26
    * - ``aly_wr``
      - large
+     - 31,363
      - 6
-     - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``wr_cfg_done``
+     - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wlast``, ``m_axi_wstrb``, ``wr_cfg_done``
      - pass
-     - 0.29
+     - 45
+     - 0.33
    * - ``aly_llr``
      - large
+     - 105,547
      - 3
      - ``llr_wr_item``
      - pass
+     - 129
      - 1.04
    * - ``aly_rd``
      - large
+     - 135,134
      - 8
-     - ``rd_cfg_credit_take_count``, ``m_axi_araddr``, ``m_axi_arlen``, ``rd_chan_item``, ``rd_re_item``
+     - ``m_axi_araddr``, ``m_axi_arlen``, ``rd_cfg_credit_take_count``, ``rd_chan_item``, ``rd_re_item``
      - pass
+     - 161
      - 1.32
    * - ``aly_lin``
      - large
+     - 152,167
      - 3
      - ``lin_disp_item``
      - pass
+     - 234
      - 1.51
    * - ``aly_idft``
      - large
+     - 174,775
      - 3
      - ``idft_white_item``
      - pass
+     - 470
      - 1.76
+   * - ``aly_white``
+     - large
+     - 193,438
+     - 6
+     - ``white_lin_item``, ``white_qr_chan_item``, ``white_qr_re_item``
+     - pass
+     - 301
+     - 1.93
    * - ``aly_pm``
      - small
+     - 5,010
      - 8
      - none
      - pass
+     - 13
+     - 0.08
+   * - ``aly_kb_collect``
+     - small
+     - 6,453
+     - 4
+     - ``array_llr_item``
+     - pass
+     - 16
      - 0.08
    * - ``aly_cfg``
      - small
+     - 12,479
      - 11
-     - ``s_axil_rdata``, ``cfg_all_job``, ``cfg_rd_start_ctx``
+     - ``cfg_all_job``, ``cfg_rd_start_ctx``, ``s_axil_rdata``
      - pass
+     - 41
      - 0.15
+   * - ``aly_kb_dispatch``
+     - small
+     - 22,150
+     - 5
+     - ``disp_coll_bypass_llr``, ``disp_coll_order``, ``disp_kb_vector``
+     - pass
+     - 38
+     - 0.24
    * - ``aly_wr``
      - small
+     - 30,012
      - 6
-     - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``wr_cfg_done``
+     - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wlast``, ``m_axi_wstrb``, ``wr_cfg_done``
      - pass
-     - 0.27
+     - 59
+     - 0.32
    * - ``aly_llr``
      - small
+     - 60,669
      - 3
      - ``llr_wr_item``
      - pass
+     - 70
      - 0.61
-   * - ``aly_rd``
-     - small
-     - 8
-     - ``rd_cfg_credit_take_count``, ``m_axi_araddr``, ``m_axi_arlen``, ``rd_chan_item``, ``rd_re_item``
-     - pass
-     - 0.85
    * - ``aly_lin``
      - small
+     - 85,337
      - 3
      - ``lin_disp_item``
      - pass
+     - 245
      - 0.86
+   * - ``aly_rd``
+     - small
+     - 86,395
+     - 8
+     - ``m_axi_araddr``, ``m_axi_arlen``, ``rd_cfg_credit_take_count``, ``rd_chan_item``, ``rd_re_item``
+     - pass
+     - 119
+     - 0.85
    * - ``aly_qr``
      - small
+     - 275,611
      - 4
      - ``qr_disp_item``
      - pass
+     - 427
      - 2.75
+   * - ``aly_mmse``
+     - small
+     - 379,152
+     - 6
+     - ``mmse_lin_item``
+     - pass
+     - 337
+     - 3.77
+   * - ``aly_kb``
+     - small
+     - 439,296
+     - 3
+     - ``kb_coll_list``
+     - pass
+     - 264
+     - 4.28
    * - ``aly_qr``, ``aly_mmse``, ``aly_kb``
      - large
-     - not run
+     - no netlist
      -
-     - not reached
-     - about 11 to 14 (estimate)
+     -
+     - not checked
+     -
+     - about 11 to 13.5 (estimate)
 
-With ``rst_n`` held high the check failed on ``aly_pm``, ``aly_cfg`` and
-``aly_wr`` of the large build, as it should.
+Every unit of both builds passed except the three largest of the large
+build, which were not checked. The memory of the check grows by about
+10 kB per cell (9.7 kB for the small ``aly_kb``, 9.9 kB for the small
+``aly_mmse``), so the large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb``,
+at 1.1 to 1.35 million cells in their last finished synthesis, would take
+about 11 to 13.5 GB, near the 14,000,000 kB limit. Their synthesis on
+``e8ae259`` was still mapping submodules in ABC after 2 hours 20 minutes,
+when these results were taken, so they have no netlist yet. Each must be
+started only after the synthesis runs have ended, because the machine has
+24 GB and had 4 to 8 GB free while they ran.
+
+With ``rst_n`` held high (``dv/netlist/run.sh <netlist> <unit> <folder>
+none``) the check failed on ``aly_pm``, ``aly_cfg`` and ``aly_wr`` of the
+large build, with 40, 88 and 24 unknown control output samples, as it
+should.
 
 Results
 ~~~~~~~
@@ -1712,6 +1831,14 @@ the netlist is clocked by the gated clock that ``aly_pm`` gives it
 simulates each netlist from its stimulus and writes a VCD, and OpenSTA reads
 the netlist, ``syn/constraint.sdc`` and that VCD and reports the power.
 
+The K-best array is synthesized as three tops (``aly_kb_dispatch``, one
+``aly_kb`` engine and ``aly_kb_collect``), so each is replayed from its own
+scope inside ``u_kb_array`` and reported on its own line. The dispatcher
+and collector run on the ungated clock, and the engine on its gated
+``engine_clk``. When all three are covered, the script adds a line
+``aly_kb_array`` with their sum, which is the whole array of the small
+build because it has one engine.
+
 You run it from the repository root with the work folder of a small-build
 ``scripts/synth.sh`` run, because netlists are not committed:
 
@@ -1790,40 +1917,24 @@ fake macro Liberty files, which are placeholders.
 Results
 ~~~~~~~
 
-The table gives the power of every unit of the small build that had a
-netlist, in µW. The netlists are those that ``scripts/synth.sh small
-<work>`` produced from commit d30ff0d. ``aly_pm``, ``aly_lin``,
-``aly_wr`` and ``aly_llr`` were measured with the scripts of commit 355ccfb
-by
+The table gives the power of the small build's unit netlists of commit
+``e8ae259`` (``scripts/synth.sh small <work>``), in µW, measured with the
+scripts of commit ``e4d583b`` by
 
 .. code-block:: sh
 
-   ALY_POWER_JOBS=2 ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power aly_lin aly_wr aly_pm
-   ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power aly_llr
+   ALY_POWER_JOBS=2 ALY_POWER_CYCLES=3000 scripts/power.sh <work> build/power aly_rd aly_cfg aly_pm aly_wr aly_llr aly_lin aly_kb_dispatch aly_kb_collect
 
-and ``aly_rd`` and ``aly_cfg`` with the scripts of commit 0aecdf1 by
-
-.. code-block:: sh
-
-   ALY_POWER_JOBS=2 ALY_POWER_CYCLES=24000 scripts/power.sh <work> build/power
-
-Commit 0aecdf1 gave OpenSTA the clock of the SDC, and OpenSTA takes the
-activity of a pin on a defined clock from the clock, not from the VCD.
-That is exact for the ungated ``aly_cfg``, and it overstates the clock-pin
-power of ``aly_rd``, whose gate was open on 99.6% of the window, by at most
-0.4%. The same commit ended a simulation at the unit's last input change,
-which for these two units, whose clocks run to the end of the window,
-moved the end by 1.5 ns in 72 µs.
-
-The activity covers the first 24,000 of the 166,775 cycles of
-``power_one_third`` with seed 0, counted from the first reset. They hold
-reset, register setup, and data symbols 0 and 1 of the slot with all their
-processing. Internal, switching
-and leakage power leave out the macros, whose total is given on its own.
-Gate open is the fraction of cycles with a rising edge on the unit's own
-clock, in the window and over the whole test. The whole-test figures come
-from the splitting step of the same script run without
-``ALY_POWER_CYCLES``.
+The activity covers the first 3,000 of the 166,775 cycles of
+``power_one_third`` with seed 0, counted from the first reset. This window
+holds reset, register setup and all of data symbol 0, whose processing
+runs from about cycle 300 to cycle 2,260 in every unit. Data symbol 1
+starts near cycle 12,280, so the gated units are idle for the last 740
+cycles of the window. Internal, switching and leakage power leave out the
+macros, whose total is given on its own. Gate open is the fraction of
+cycles with a rising edge on the unit's own clock, in the window and over
+the whole test. The whole-test figures come from ``dv/power/replay.py`` run
+on the full trace without a cycle limit.
 
 .. list-table::
    :header-rows: 1
@@ -1837,60 +1948,76 @@ from the splitting step of the same script run without
      - gate open, window
      - gate open, whole test
    * - ``aly_rd``
-     - 2,556.9
-     - 0.5
-     - 10.6
-     - 15,378.0
-     - 17,946.0
-     - 99.6%
+     - 2,468.2
+     - 2.4
+     - 10.5
+     - 14,882.0
+     - 17,363.1
+     - 96.6%
      - 79.6%
    * - ``aly_cfg``
-     - 1,320.4
-     - 1.0
+     - 1,319.0
+     - 1.4
      - 2.7
-     - 2,051.1
-     - 3,375.2
+     - 2,050.7
+     - 3,373.8
      - 100% (ungated)
      - 100% (ungated)
    * - ``aly_pm``
-     - 199.3
-     - 0.2
+     - 200.9
+     - 0.6
      - 0.7
      - 0.0
-     - 200.2
+     - 202.2
      - 100% (ungated)
      - 100% (ungated)
    * - ``aly_lin``
-     - 301.7
-     - 21.1
-     - 10.0
+     - 1,220.5
+     - 84.8
+     - 9.9
      - 0.0
-     - 332.8
-     - 14.1%
+     - 1,315.2
+     - 57.3%
      - 12.1%
-   * - ``aly_wr``
-     - 217.6
-     - 10.2
-     - 4.3
-     - 4,685.3
-     - 4,917.4
-     - 14.6%
-     - 12.4%
    * - ``aly_llr``
-     - 433.7
-     - 90.0
-     - 8.9
+     - 1,709.8
+     - 347.9
+     - 8.2
      - 0.0
-     - 532.5
-     - 14.5%
+     - 2,066.0
+     - 58.6%
      - 12.3%
+   * - ``aly_wr``
+     - 1,086.2
+     - 45.6
+     - 5.1
+     - 14,239.3
+     - 15,376.1
+     - 59.0%
+     - 12.4%
+   * - ``aly_kb_dispatch``
+     - 1,896.6
+     - 77.3
+     - 4.2
+     - 3,845.9
+     - 5,823.9
+     - 100% (ungated)
+     - 100% (ungated)
+   * - ``aly_kb_collect``
+     - 627.6
+     - 60.6
+     - 1.2
+     - 0.0
+     - 689.4
+     - 100% (ungated)
+     - 100% (ungated)
    * - ``aly_qr``
      - not covered
      -
      -
      -
      -
-     -
+     - 58.6%
      - 12.3%
    * - ``aly_mmse``
      - not covered
@@ -1898,29 +2025,45 @@ from the splitting step of the same script run without
      -
      -
      -
-     -
-     -
-   * - ``aly_kb_array``
+     - 58.0%
+     - 12.2%
+   * - ``aly_kb``
      - not covered
      -
      -
      -
      -
-     -
-     -
+     - 62.9%
+     - 13.3%
 
-``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was
-run, and ``aly_kb_array`` is synthesized only after its level chain is
-cut, so these three are not covered and ``make power`` fails. The gate-open
-fraction of ``aly_qr`` is its checker's count of open cycles in the RTL
-run (20,525), not a netlist figure.
+The eight covered units draw 46,209.7 µW in the window, 35,017.9 µW of it
+in the macros. The window is short because the machine was shared with
+seven synthesis runs at a load average near 30. A run over 24,000 cycles,
+which would hold symbols 0 and 1, was stopped when ``aly_cfg`` had reached
+cycle 6,209 after 7 minutes (about 15 cycles per second), because
+``aly_rd``, clocked on almost every cycle and seven times larger, would not
+have finished in the time available. Over 3,000 cycles the simulations took
+41 s (``aly_pm``) to 679 s (``aly_llr``), after a compile of 8 s to 207 s.
 
-The macros take most of the power. The platform's macro Liberty files
-charge a fixed energy for every clock edge of a macro, so a macro costs
-power on every cycle in which its unit's gate is open, whether it is read
-or not. ``aly_rd`` keeps its gate open while a paced job waits for credit,
-so its eight ``fakeregfile_128x64`` are clocked on 99.6% of the window.
-The internal power of the flops is mostly clock-pin power and follows the
-gate-open fraction, which is why the ungated ``aly_cfg`` draws more than
-units with more flops. Switching power is small because the netlists carry
-no wire capacitance.
+``aly_qr``, ``aly_mmse`` and the ``aly_kb`` engine are not covered, so the
+``aly_kb_array`` line is not printed and ``make power`` fails. Icarus
+simulated the ``aly_qr`` netlist (275,611 cells) at 0.1 to 0.2 cycles per
+second while symbol 0 flowed through it, with about 300,000 net changes per
+cycle and the simulator at 16% to 30% of one core. The compile alone took
+12 minutes and 3 GB. The run was stopped at cycle 458, because the about
+2,000 cycles of one data symbol would have taken 3 to 6 hours. The
+``aly_mmse`` (379,152 cells) and ``aly_kb`` (439,296 cells) netlists are
+larger and were not started. The gate-open figures of these three come
+from the same replay step and need no netlist simulation.
+
+Because the gated units run a whole symbol in the window and the macros
+are charged on every open cycle, the figures are far above the average of
+the slot. Over the whole test the gated units are open on 12% to 13% of
+the cycles, against 57% to 63% in the window. ``aly_rd`` keeps its gate
+open while a paced job waits for credit, so its eight
+``fakeregfile_128x64`` are clocked on 96.6% of the window and 79.6% of the
+test, and it draws the most power of the covered units. The platform's
+macro Liberty files charge a fixed energy for every clock edge of a macro,
+whether it is read or not. The internal power of the flops is mostly
+clock-pin power and follows the gate-open fraction. Switching power is
+small because the netlists carry no wire capacitance.

@@ -18,7 +18,7 @@ Features not built
    * - place and route
      - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. Only ``aly_pm`` of the large build passes, on a commit that was not recorded, and two attempts to repeat it on ``d30ff0d`` did not finish. Two attempts at the small build's ``aly_pm`` were stopped in placement and CTS, because the free memory of the shared machine fell under 4 GB. ``aly_cfg`` of the large build has not been routed in two attempts. The first stopped at the 6 GB limit in detailed route, and the second was stopped after 81 minutes, in the first iteration of detailed route, when the shared machine's free memory fell under 4 GB. The router had reached 3.4 GB at a fifth of that iteration with no violation and no global-route congestion, and the cause of that growth has not been found (``implementation.rst``). ``aly_wr`` of both builds and ``aly_cfg`` of the small build were not run for lack of time. Placement-stage timing was not run for any unit that was not routed. Every larger unit, from ``aly_llr`` up, is expected to need more router memory than the 8 GB one flow run may take here (about 60,000 cells take 18 GB), so it was not run and only its synthesis slack is known. The glue of ``aly_top`` is not routed.
    * - netlist checks
-     - The synthesized netlists of every unit of commit ``d30ff0d`` that finished synthesis leave reset from X in Icarus with every control output known (``dv/netlist/run.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis had not finished and the check would need an estimated 11 to 14 GB, more than one run may take here. The large build's ``aly_white`` and the small build's ``aly_mmse`` had not finished synthesis when the results were taken. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
+     - The synthesized netlists of commit ``e8ae259`` leave reset from X in Icarus with every control output known, for all 11 units of the small build and 10 of the 13 units of the large build (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis was still running after 2 hours 20 minutes when the results were taken. At the measured 10 kB per cell the check of each would need about 11 to 13.5 GB, near the 14,000,000 kB limit of one run, and it can start only after the synthesis runs have ended. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
 Targets
 -------
@@ -40,7 +40,7 @@ Targets
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
    * - power report of the small build (``make power``)
-     - Printed for ``aly_rd``, ``aly_cfg``, ``aly_pm``, ``aly_llr``, ``aly_lin`` and ``aly_wr`` only (``implementation.rst``), so ``make power`` fails. ``aly_qr`` and ``aly_mmse`` were still in synthesis when the report was run, and ``aly_kb_array`` is synthesized only after its level chain is cut. ``aly_rd`` and ``aly_cfg`` were measured before the script gave OpenSTA a virtual clock, with the SDC clock, from which OpenSTA takes the clock-pin activity. That is exact for the ungated ``aly_cfg`` and overstates ``aly_rd`` by at most 0.4%. The run replayed the first 24,000 of the 166,775 cycles of ``power_one_third``, because Icarus simulated these netlists at 10 to 100 cycles per second on the shared machine (aly_rd took 28 minutes for the 24,000 cycles). That window holds reset, register setup and data symbols 0 and 1, and it leaves out symbols 2 to 11 and the two symbol periods without data, so it is busier than the slot on average. The figures hold no clock tree, no wire capacitance and no glitches, and the macro figures come from the platform's placeholder Liberty files.
+     - Printed for ``aly_rd``, ``aly_cfg``, ``aly_pm``, ``aly_llr``, ``aly_lin``, ``aly_wr``, ``aly_kb_dispatch`` and ``aly_kb_collect`` of commit ``e8ae259`` only (``implementation.rst``), so ``make power`` fails. ``aly_qr``, ``aly_mmse`` and the ``aly_kb`` engine are not covered, and without the engine there is no ``aly_kb_array`` line. Icarus simulated the ``aly_qr`` netlist at 0.1 to 0.2 cycles per second while a data symbol flowed through it, on a machine shared with seven synthesis runs, so the about 2,000 active cycles of one symbol would have taken 3 to 6 hours. ``aly_mmse`` and ``aly_kb`` are larger and were not started. A faster netlist simulator, or a run on a quiet machine, is needed for these three. The covered units were replayed over the first 3,000 of the 166,775 cycles of ``power_one_third`` (reset, register setup and data symbol 0) rather than 24,000 cycles, because ``aly_rd`` would not have finished the longer window in the time available. The figures hold no clock tree, no wire capacitance and no glitches, and the macro figures come from the platform's placeholder Liberty files.
 
 Failing tests
 -------------
@@ -84,7 +84,7 @@ Weaknesses
    * - FIFOs of aly_mmse
      - The large build's column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows (84 macros). Packing the words by the build's lanes took the small build from 74 macros to 14, but it cannot help the large build, whose words already hold every lane.
    * - power activity window
-     - The power figures come from the first 24,000 cycles of ``power_one_third`` (``implementation.rst``). ``aly_rd`` holds the paced job until its last symbol, and its gate was open on 99.6% of those cycles, against 79.6% over the whole test. The units fed per symbol were open on 14% to 15% of them, against about 12% over the whole test. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
+     - The power figures come from the first 3,000 cycles of ``power_one_third`` (``implementation.rst``), which hold one whole data symbol and little idle time. The gated units were open on 57% to 63% of those cycles, against 12% to 13% over the whole test, and ``aly_rd`` on 96.6% against 79.6%, so the figures are far above the average of the slot. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
    * - aly_rd clocked while waiting for credit
      - ``aly_rd`` keeps its gate open while it holds a paced job, so its flops and its eight register-file macros are clocked on 79.6% of the cycles of ``power_one_third``, and it draws the most power of the units measured (``implementation.rst``).
    * - power simulation models
@@ -112,7 +112,7 @@ Weaknesses
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
-     - Every synthesis, boundary, netlist and power figure comes from netlists of commit d30ff0d. Since then the K-best levels have their own phases, the stream merges of the glue in front of ``aly_qr`` and ``aly_lin`` were replaced by the segment merges (``aly_mix_lead``, ``aly_mix_follow``), ``aly_wr`` keeps per-job write state and ``aly_white`` has a deeper channel FIFO. None of these has been synthesized, so their timing and the boundaries they touch are not known for the current RTL.
+     - Every synthesis and boundary figure comes from netlists of commit d30ff0d. The netlist reset check and the power report were run on the netlists of commit e8ae259. Since then the K-best levels have their own phases, the stream merges of the glue in front of ``aly_qr`` and ``aly_lin`` were replaced by the segment merges (``aly_mix_lead``, ``aly_mix_follow``), ``aly_wr`` keeps per-job write state and ``aly_white`` has a deeper channel FIFO. Their timing and the boundaries they touch are therefore not known for the current RTL.
    * - synthesis runs stopped
      - The runs of ``aly_mmse`` and ``aly_qr`` of the large build, ``aly_mmse`` of the small build, and one ``aly_kb`` engine of the large build (on the RTL with the cut level chain) were stopped unfinished after 1.5 to 2.5 hours, while they were still mapping submodules with ABC on a machine shared with seven other builds. They have no netlist, so their timing with the new SDC, their boundaries, their reset check and their power are not known. The small build's ``aly_kb_array`` was not started.
    * - control outputs of the netlist check
