@@ -1929,7 +1929,7 @@ The activity covers the first 3,000 of the 166,775 cycles of
 ``power_one_third`` with seed 0, counted from the first reset. This window
 holds reset, register setup and all of data symbol 0, whose processing
 runs from about cycle 300 to cycle 2,260 in every unit. Data symbol 1
-starts near cycle 12,280, so the gated units are idle for the last 740
+starts near cycle 12,280, so the gated units are idle for about the last 700
 cycles of the window. Internal, switching and leakage power leave out the
 macros, whose total is given on its own. Gate open is the fraction of
 cycles with a rising edge on the unit's own clock, in the window and over
