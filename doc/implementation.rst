@@ -1190,7 +1190,7 @@ these files in ``<work>/<top>``:
      - the script and log of every module run
 
 The generic figures come from ``syn/area.sh <build> <work> <unit>`` at
-commit 0e40d13, whose RTL is that of commit e8ae259, and the mapped figures
+commit e8ae259 with the area script added, and the mapped figures
 from ``scripts/synth.sh`` at commit e8ae259. The following were run:
 
 .. list-table::
@@ -1217,7 +1217,7 @@ machine.
 K-best engine
 ^^^^^^^^^^^^^
 
-.. list-table:: ``aly_kb``, large build, generic, commit 0e40d13
+.. list-table:: ``aly_kb``, large build, generic, RTL of commit e8ae259
    :header-rows: 1
 
    * - submodule
@@ -1374,7 +1374,7 @@ The expansion's write into the stores (81,760 cells) and the top-two trees
 MMSE equalizer
 ^^^^^^^^^^^^^^
 
-.. list-table:: ``aly_mmse``, large build, generic, commit 0e40d13
+.. list-table:: ``aly_mmse``, large build, generic, RTL of commit e8ae259
    :header-rows: 1
 
    * - submodule
@@ -1435,7 +1435,7 @@ MMSE equalizer
 The four Cholesky steps hold 63,903, 55,238, 42,225 and 14,966 generic
 cells. In step 0 the shared update lanes take 38,728 of them.
 
-.. list-table:: ``aly_mmse``, small build, generic, commit 0e40d13
+.. list-table:: ``aly_mmse``, small build, generic, RTL of commit e8ae259
    :header-rows: 1
 
    * - submodule
@@ -1584,7 +1584,7 @@ and its five largest contributors in the large build are:
 QR decomposition
 ^^^^^^^^^^^^^^^^
 
-.. list-table:: ``aly_qr``, large build, generic, commit 0e40d13
+.. list-table:: ``aly_qr``, large build, generic, RTL of commit e8ae259
    :header-rows: 1
 
    * - submodule
@@ -1636,7 +1636,7 @@ step's own logic (Gram accumulation, pivot selection and scaling) takes
 340,968 cells, the update pass 101,835, ``aly_rsqrt`` 5,680 and the meta
 FIFO 4,747.
 
-.. list-table:: ``aly_qr``, small build, generic, commit 0e40d13
+.. list-table:: ``aly_qr``, small build, generic, RTL of commit e8ae259
    :header-rows: 1
 
    * - submodule
@@ -1829,24 +1829,27 @@ Changes
 ^^^^^^^
 
 Three changes remove the waste found in the level stages of ``aly_kb``.
-Each is its own commit, and none changes a product, a rounding, a
-comparison or the cycle of any register load, so the lists stay bit-exact
-and the rate is unchanged:
+None changes a product, a rounding, a comparison or the cycle of any
+register load, so the lists stay bit-exact and the rate is unchanged. They
+are not in this version of the RTL. The engine netlists of the synthesis
+results above are of the RTL without them, and the changes go in together
+with the engine's next synthesis, because their timing is not known:
 
-* Commit 1fab9d7 writes parent p of a store only from lane p mod 2 of the
+* The first change writes parent p of a store only from lane p mod 2 of the
   expansion, when the rank of the pair is p with its lowest bit cleared.
   It relies on the pair rule that ``aly_kb_level_checker`` asserts.
-* Commit f4e332c squares the residual magnitudes of the expansion, the
+* The second change squares the residual magnitudes of the expansion, the
   selection loop and the seed path with ``magnitude_square`` of
   ``aly_kb_pkg``, a squarer that adds each cross product once at twice its
   weight, in place of ``a * a``.
-* Commit 6915444 decides once per parent rank whether a refilled entry
+* The third change decides once per parent rank whether a refilled entry
   takes the new children or its own second child, which second child it
   takes and which zigzag state, so a store entry only chooses between that
   result and its old value.
 
-Commit 59f1dc3 then extends the squarer's operand before its shift, which
-Verilator lint asks for. The sum is the same for every input.
+The squarer extends its operand before the shift, which Verilator lint asks
+for. Its sum equals ``a * a`` for every 21-bit and 24-bit input, which a
+standalone Verilator test (not in the repository) checked exhaustively.
 
 The figures are generic gates of level 7 of the large engine, the largest
 level, and of its expansion. They were made with
@@ -1856,8 +1859,8 @@ level, and of its expansion. They were made with
    ALY_AREA_MODULES='g_level\[7\]\.u_level$|g_level\[7\]\.u_level\.u_expand' \
      syn/area.sh large <work> aly_kb
 
-on the RTL of each commit, and the figures before the first change are
-those of the account above.
+on the RTL with the changes applied in turn, and the figures before the
+first change are those of the account above.
 
 .. list-table:: level 7 of the large engine, generic cells
    :header-rows: 1
@@ -1866,19 +1869,19 @@ those of the account above.
      - level, own logic
      - expansion
      - flop bits, level and expansion
-   * - before (0e40d13)
+   * - before
      - 82,480
      - 39,227
      - 16,226
-   * - 1fab9d7, one lane per parent
+   * - one lane per parent
      - 70,217
      - 39,227
      - 16,226
-   * - f4e332c, squarer
+   * - and the squarer
      - 68,101
      - 34,879
      - 16,226
-   * - 6915444, refill decided per rank
+   * - and the refill decided per rank
      - 56,813
      - 34,879
      - 16,226
@@ -1888,14 +1891,13 @@ Together the three changes take level 7 and its expansion from 121,707 to
 carry the same store logic and squarers, and the preparation has eight
 more squarers, but the whole engine was not mapped again.
 
-The unit tests of the engine were run on commit 6915444, which holds all
-three changes, with ``dv/tb/run_unit_tests.sh kb``. It builds the engine
+The unit tests of the engine were run on the RTL with all three changes,
+with ``dv/tb/run_unit_tests.sh kb``. It builds the engine
 with the parameters of both builds and runs its 8 tests on 17 seeds in all
 on the large build and on 10 on the small build. All 27 runs passed, and
 no list differed from the model. ``kb_throughput`` measured the rates below, the same as before the
-changes (see ``units/aly_kb.rst``). The same command on commit 59f1dc3
-gave the same results. Commits 1fab9d7 and f4e332c were not tested on
-their own.
+changes (see ``units/aly_kb.rst``). The first two changes were not
+tested on their own.
 
 .. list-table::
    :header-rows: 1
