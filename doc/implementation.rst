@@ -1435,14 +1435,18 @@ With ``rst_n`` held high the check failed on ``aly_pm``, ``aly_cfg`` and
 Results
 ~~~~~~~
 
-The table gives every unit run so far. Cells and area count standard cells
-(with buffers, hold cells and tie cells, without fillers and tap cells) and
-macros of the routed unit, and utilization is that area over the core
-area. Slack is the worst after detailed route, on extracted wires, and TNS
-was 0 wherever the slack is positive. Route memory is the peak resident
-memory of the detailed-route step. Every run used ``syn/config.mk`` and
-``syn/constraint.sdc`` of the commit in its row, with 600 ps of maximum
-input and output delay.
+Every run below is of commit ``e8ae259``, with its ``syn/config.mk`` and
+its ``syn/constraint.sdc``, which gives unit outputs 2,400 ps of maximum
+output delay besides the per-port pairs of Unit boundaries. The flow
+synthesized each unit in the first steps of ``scripts/pnr.sh`` and did not
+take the netlists of ``scripts/synth.sh``. Cells and area count standard
+cells (with buffers, hold cells and tie cells, without fillers and tap
+cells) and macros of the routed unit, and utilization is that area over
+the core area. Slack is the worst after detailed route, on extracted
+wires. Route memory is the peak resident memory of the detailed-route
+step. The flow time is the sum of the flow's steps from synthesis to
+detailed route, on two cores of a machine shared with seven synthesis runs
+of higher priority.
 
 .. list-table::
    :header-rows: 1
@@ -1466,111 +1470,144 @@ input and output delay.
      - command
    * - ``aly_pm``
      - large
-     - 6,566
-     - 783
-     - 43.4%
-     - 6,811
+     - 6,605
+     - 787
+     - 43.6%
+     - 6,850
      - 0
      - 0
-     - +1,582
-     - +49
-     - +1,985
-     - +11.0
-     - 20
-     - not recorded
+     - −17
+     - +48
+     - +144
+     - +10
+     - 68
+     - 3.5
      - pass
-     - not recorded, figures committed in ``fbdee06``
-     - ``scripts/pnr.sh large build/pnr/large aly_pm``
-   * - ``aly_cfg``
-     - large
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - stopped
-     - 3.4 at the stop
-     - pass
-     - ``d30ff0d``
-     - ``scripts/pnr.sh large <work> aly_cfg``, stopped in detailed route
+     - ``e8ae259``
+     - ``NUM_CORES=2 ALY_PNR_MEMORY_KB=7000000 scripts/pnr.sh large <work> aly_pm``
 
-The flow time is the sum of the flow's steps from synthesis to detailed
-route, on two cores of a shared machine.
+Each run was made under a memory guard, which stopped the flow when the
+machine's available memory fell under 3 GB and started it again from the
+last finished step once 5 GB were available. A stopped step is run again
+from its start, and the flow time leaves the lost runs out.
 
-The large build's ``aly_pm`` was not repeated on ``d30ff0d``. The first
-attempt was stopped in placement when the free memory of the shared
-machine fell under 4 GB, and the second, which went on from the finished
-placement steps, was stopped for lack of time at 80% of the first
-iteration of detailed route, with 717 violations open and the router at
-2.07 GB.
+The large ``aly_pm`` was stopped by the guard three times, twice in global
+route and once at half of the first iteration of detailed route, and
+finished in its fourth run. It routes every net with no DRC violation and
+meets hold at both corners and setup at the fast corner, but it misses
+setup at the slow corner by 16.6 ps (TNS −63.6 ps), so it fails. Its
+route memory is the peak of the whole detailed-route step (3.51 GB).
 
-``aly_cfg`` of the large build has not been routed in two attempts. The
-first, on an earlier commit, stopped at the 6,000,000 kB limit in the
-second iteration of detailed route, after 3,261 violations in the first
-(mostly end-of-line and spacing on M2). The second, on ``d30ff0d`` with an
-8,000,000 kB limit, was stopped in the first iteration of detailed route
-after 81 minutes, because the free memory of the shared machine fell under
-4 GB. The figures of the second attempt are:
+The setup failure lies on the ``unit_gate_open`` outputs (worst
+``unit_gate_open[9]``). It is −39.9 ps after CTS, −35.5 ps after global
+route and −16.6 ps after detailed route on extracted wires. The budget
+pair gives ``aly_pm`` 300 ps from the clock edge to these ports, referred
+to the ideal clock, while the launching flop sees the propagated clock.
+After CTS the path takes 164 ps of clock insertion delay,
+111 ps from clock to output of the flop (``DFFASRHQNx1``) and 64 ps in an
+inverter and the output buffer. The receiving unit sees the same kind of
+insertion delay on its own flops, so the connection is not short once the
+clock tree of ``aly_top`` is balanced, but the unit does not close against
+its own SDC. The SDC was not changed.
+
+Router memory
+~~~~~~~~~~~~~
+
+The detailed router cuts the die into workers of 7 × 7 global-route cells
+(about 4 µm square on ASAP7) and routes them in four checkerboard batches
+in each iteration. A finished worker keeps its nets and its own
+design-rule checker until the whole batch has finished, because the
+results are written back batch by batch. The router therefore grows
+through the first quarter of an iteration and then levels off, and its
+peak follows the number of instances in a quarter of the die. Pins and
+violations add little to it.
+
+The traces below show this. The figures are the resident memory that the
+router prints at every tenth of its first iteration (``5_2_route.log``).
+The ``aly_pm`` run of ``e8ae259`` was stopped by the memory guard at 50%,
+and the ``aly_cfg`` run of ``d30ff0d`` at 20%.
 
 .. list-table::
    :header-rows: 1
 
-   * - figure
-     - value
-   * - die
-     - 84.4 × 84.4 µm, from 40% utilization
-   * - pins
-     - 2,638 on M4 and M5, in 6,908 slots one track apart (526 left,
-       779 right, 381 bottom, 952 top)
-   * - macros
-     - two ``fakeram7_256x32`` (8.4 × 42 µm) side by side in the lower left
-       corner, 3 µm from the left edge
-   * - cells after CTS
-     - 16,907 with taps, 919 of them hold buffers, 45.4% utilization
-       (39.1% standard cells)
-   * - placement density
-     - 0.55 target, 50 to 60% in most 6 µm bins, 64 to 77% beside the
-       macros, empty corners at the lower and upper right
-   * - global route
-     - 15.8% of the resources used, no overflow on any layer, 113,526 µm
-       of wire
-   * - pin access
-     - most of the 27 minutes of global route, and 28 minutes again in
-       detailed route
-   * - detailed route, first iteration
-     - no violations at 10% and 20% of the iteration, with the router at
-       1.78 GB and 3.36 GB
+   * - unit
+     - build
+     - commit
+     - instances
+     - workers (per batch)
+     - before routing (GB)
+     - 10%
+     - 20%
+     - 30%
+     - 40%
+     - 50%
+   * - ``aly_pm``
+     - large
+     - ``e8ae259``
+     - 6,998
+     - 144 (36)
+     - 0.58
+     - 1.18
+     - 1.64
+     - 1.76
+     - 1.77
+     - 1.70
+   * - ``aly_cfg``
+     - large
+     - ``d30ff0d``
+     - 16,907
+     - 441 (110)
+     - 0.81
+     - 1.78
+     - 3.36
+     - stopped
+     - stopped
+     - stopped
 
-The cause of the memory growth has not been found. Global route shows no
-congestion, and the router grows by about 0.16 GB per percent of its first
-iteration while it reports no violation, so the growth does not come from
-the violation list. Nor are the cells crowded at the edges. Of the 2,532
-cells that launch an output, 29% lie within 6 µm of an edge, against 24%
-of all cells. What stands out is the pin count for the die size. At 40%
-utilization the die edge carries a pin every 128 nm on average, and the
-pins are one track apart, the spacing that ``aly_pm`` needs. A larger die or a
-wider pin spacing has not been tried. The router of ``aly_pm`` grows
-early in its first iteration and then levels off (1.17, 1.64, 1.76 and
-2.07 GB at 10, 20, 30 and 80%), and whether that of ``aly_cfg`` would have levelled
-off under 8 GB is not known.
+Up to 20% the router grew by 37 MB for every finished worker of ``aly_pm``
+and by 29 MB for every one of ``aly_cfg``. The router of ``aly_cfg`` is
+therefore expected to level off near 4.0 GB (0.81 GB and 110 workers of
+29 MB) in its first iteration, under the 7,000,000 kB limit of a run.
+
+The peak of ``aly_pm`` came later, in the stubborn-tile iterations that
+repair the last four violations (M2 end-of-line). These iterations route
+the box around every violation nine times, with three costs for design
+rules and three for markers, and keep all nine workers until the batch
+ends. The router reached 3.59 GB there, against 1.77 GB in the first
+iteration, so this part grows by about 0.45 GB for every violation box
+left, whatever the size of the die. Whether ``aly_cfg`` stays under the
+limit therefore depends on how many violations reach these iterations.
+The first attempt at ``aly_cfg``, on an earlier commit whose logs were not
+kept, met a 6,000,000 kB limit in its second iteration. The limit is set
+with ``ulimit -v`` and so counts virtual memory, but the virtual size of
+the ``aly_pm`` router stayed within 0.25 GB of its resident size. A larger
+die, a lower utilization or a wider pin spacing would not lower the
+first-iteration peak, because a batch holds a quarter of the instances
+however they are spread, so ``syn/config.mk`` has no setting of its own
+for ``aly_cfg``. To route it you need about 4 GB free for the router on
+top of the rest of the flow, and more if violations remain late.
+
+The first-iteration peak comes to 0.32 to 0.36 MB per cell of the synthesized netlist
+(2.07 GB at 80% of the first iteration for the 5,805 cells of ``aly_pm``
+in its ``d30ff0d`` run, and about 4.0 GB expected for the 12,584 of
+``aly_cfg``), because placement adds tap cells, buffers and
+hold cells to them. The router estimate in the table below applies
+0.35 MB per cell and leaves out the late iterations. By that rate every unit from ``aly_wr`` up needs more
+than the 7,000,000 kB that one run may take here, and every unit from the
+small build's ``aly_llr`` (about 21 GB) up comes near or past the 24 GB of
+the machine.
 
 Not run
 ~~~~~~~
 
-The units below have not been placed and routed. About 60,000 cells take
-18 GB in the router on ASAP7, and ``aly_cfg`` already took 3.4 GB at a
-fifth of its first iteration, so every unit past ``aly_cfg`` in size is
-expected to pass the 8 GB that one flow run may take here. Their best
-figure is the worst setup slack of synthesis at the slow corner. The
-cells and slack of commit ``d30ff0d`` come from
-``scripts/synth.sh <build> <work> <unit>``, and the others from the
-synthesis results table above, on the commits stated there. No
-placement-stage timing was run for any of them.
+The units below have not been placed and routed. Their best figure is the
+worst setup slack of synthesis at the slow corner, with ideal clocks. The
+figures of commit ``e8ae259`` come from ``scripts/synth.sh <build> <work>
+<unit>`` with the current SDC, and the others from the synthesis results
+table above, on the commits and SDC stated there. No placement-stage
+timing was run for any of them, because one flow run at a time was
+allowed on the shared machine and the guard stopped even the global route
+of ``aly_pm`` (0.33 GB) twice.
 
 .. list-table::
    :header-rows: 1
@@ -1579,117 +1616,142 @@ placement-stage timing was run for any of them.
      - build
      - cells
      - synthesis slack (ps)
-     - commit
+     - router estimate, first iteration (GB)
+     - synthesis commit
      - reason
-   * - ``aly_pm``
-     - small
-     - 5,010
-     - +1,667
-     - ``d30ff0d``
-     - two attempts stopped in placement and in CTS, because the free
-       memory of the shared machine fell under 4 GB
+   * - ``aly_cfg``
+     - large
+     - 12,584
+     - +1,444
+     - 4.3
+     - earlier, see the synthesis table
+     - not run on ``e8ae259``, for lack of time behind ``aly_pm``
    * - ``aly_wr``
      - large
      - 26,633
      - +1,504
-     - ``d30ff0d``
-     - not run for lack of time, behind ``aly_cfg``
-   * - ``aly_wr``
-     - small
-     - 25,570
-     - +1,508
-     - ``d30ff0d``
-     - not run for lack of time
-   * - ``aly_cfg``
-     - small
-     - 12,479
-     - +1,283
-     - ``d30ff0d``
-     - not run for lack of time, and expected to stop like the large one
+     - 9.1
+     - ``d30ff0d``, 600 ps output delay
+     - router expected past the 7,000,000 kB limit of a run
    * - ``aly_llr``
      - large
      - 105,547
      - +1,238
-     - ``d30ff0d``
-     - past the router memory of this machine
+     - 36
+     - ``d30ff0d``, 600 ps output delay
+     - router expected past the memory of this machine
    * - ``aly_rd``
      - large
      - 135,134
      - +1,285
-     - ``d30ff0d``
-     - past the router memory of this machine
+     - 46
+     - ``d30ff0d``, 600 ps output delay
+     - router expected past the memory of this machine
    * - ``aly_lin``
      - large
      - 152,167
-     - +675
-     - ``d30ff0d``
-     - past the router memory of this machine
+     - +43.1
+     - 52
+     - ``e8ae259``
+     - router expected past the memory of this machine
    * - ``aly_idft``
      - large
-     - 163,493
-     - +947
-     - earlier, see the synthesis table
-     - past the router memory of this machine
+     - 174,775
+     - +110.3
+     - 60
+     - ``e8ae259``
+     - router expected past the memory of this machine
    * - ``aly_white``
      - large
-     - 191,015
-     - +858
-     - earlier, see the synthesis table
-     - past the router memory of this machine
+     - 193,438
+     - −340.7
+     - 66
+     - ``e8ae259``
+     - router expected past the memory of this machine, and misses the clock in synthesis
    * - ``aly_qr``
      - large
      - 1,097,575
      - +313
+     - 375
      - earlier, see the synthesis table
-     - past the router memory of this machine, to be split into its steps
+     - router expected past the memory of this machine, to be split into its steps
    * - ``aly_mmse``
      - large
      - 1,317,896
      - +240
+     - 450
      - earlier, see the synthesis table
-     - past the router memory of this machine, to be split into its steps
+     - router expected past the memory of this machine, to be split into its steps
    * - ``aly_kb_array``
      - large
      - not synthesized (one ``aly_kb`` engine 1,352,451)
      - −1,639 (one engine)
+     - 462 per engine
      - earlier, see the synthesis table
-     - past the router memory of this machine, and misses the clock
+     - router expected past the memory of this machine, and misses the clock
+   * - ``aly_pm``
+     - small
+     - 5,010
+     - +87.2
+     - 1.7
+     - ``e8ae259``
+     - not run, for lack of time behind the large ``aly_pm``
+   * - ``aly_cfg``
+     - small
+     - 12,479
+     - +74.9
+     - 4.3
+     - ``e8ae259``
+     - not run, for lack of time
+   * - ``aly_wr``
+     - small
+     - 30,012
+     - +70.0
+     - 10
+     - ``e8ae259``
+     - router expected past the 7,000,000 kB limit of a run
    * - ``aly_llr``
      - small
      - 60,669
-     - +1,297
-     - ``d30ff0d``
-     - past the router memory of this machine
+     - +77.5
+     - 21
+     - ``e8ae259``
+     - router expected past the memory of this machine
    * - ``aly_lin``
      - small
      - 85,337
-     - +899
-     - ``d30ff0d``
-     - past the router memory of this machine
+     - +68.7
+     - 29
+     - ``e8ae259``
+     - router expected past the memory of this machine
    * - ``aly_rd``
      - small
      - 86,395
-     - +1,167
-     - ``d30ff0d``
-     - past the router memory of this machine
+     - +74.5
+     - 30
+     - ``e8ae259``
+     - router expected past the memory of this machine
    * - ``aly_qr``
      - small
-     - 273,131
-     - +618
-     - earlier, see the synthesis table
-     - past the router memory of this machine
+     - 275,611
+     - +30.0
+     - 94
+     - ``e8ae259``
+     - router expected past the memory of this machine
    * - ``aly_mmse``
      - small
      - 387,917
      - +405
+     - 133
      - earlier, see the synthesis table
-     - past the router memory of this machine
+     - router expected past the memory of this machine
    * - ``aly_kb_array``
      - small
      - 464,294
      - +1,249
+     - 159
      - earlier, see the synthesis table
-     - past the router memory of this machine
+     - router expected past the memory of this machine
 
 The glue of ``aly_top`` (reset synchronizer, stream forks and clock gates)
 is not placed, and no path between units is timed end to end. The

@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. Only ``aly_pm`` of the large build passes, on a commit that was not recorded, and two attempts to repeat it on ``d30ff0d`` did not finish. Two attempts at the small build's ``aly_pm`` were stopped in placement and CTS, because the free memory of the shared machine fell under 4 GB. ``aly_cfg`` of the large build has not been routed in two attempts. The first stopped at the 6 GB limit in detailed route, and the second was stopped after 81 minutes, in the first iteration of detailed route, when the shared machine's free memory fell under 4 GB. The router had reached 3.4 GB at a fifth of that iteration with no violation and no global-route congestion, and the cause of that growth has not been found (``implementation.rst``). ``aly_wr`` of both builds and ``aly_cfg`` of the small build were not run for lack of time. Placement-stage timing was not run for any unit that was not routed. Every larger unit, from ``aly_llr`` up, is expected to need more router memory than the 8 GB one flow run may take here (about 60,000 cells take 18 GB), so it was not run and only its synthesis slack is known. The glue of ``aly_top`` is not routed.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. On commit ``e8ae259`` with the current SDC only the large build's ``aly_pm`` was run. It routes with no DRC violation and meets hold at both corners, but misses setup at the slow corner by 16.6 ps on ``unit_gate_open`` (below). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` of the large build is expected near 4 GB in its first iteration, and it was not run on ``e8ae259`` for lack of time, nor were the small build's ``aly_pm`` and ``aly_cfg``. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing of ``aly_llr``, ``aly_rd`` and ``aly_lin`` was not run, because one flow run at a time was allowed on the shared machine and the memory guard stopped even the 0.33 GB global route of ``aly_pm`` twice. The glue of ``aly_top`` is not routed.
    * - netlist checks
      - The synthesized netlists of every unit of commit ``d30ff0d`` that finished synthesis leave reset from X in Icarus with every control output known (``dv/netlist/run.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis had not finished and the check would need an estimated 11 to 14 GB, more than one run may take here. The large build's ``aly_white`` and the small build's ``aly_mmse`` had not finished synthesis when the results were taken. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
@@ -118,10 +118,10 @@ Weaknesses
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
-     - ``scripts/pnr_table.py`` has been run only on missing and malformed reports, because no unit finished detailed route after it was added. Its reading of a routed unit's reports has not been seen.
-   * - port delays of the place-and-route runs
-     - Every run used ``syn/constraint.sdc`` with 600 ps of maximum output delay. The SDC now gives outputs 2,400 ps of maximum delay, for registered outputs, and the runs must be repeated with it.
-   * - place-and-route figures of aly_pm, large build
-     - The large build's ``aly_pm`` row was measured on a commit that was not recorded, before ``fbdee06``, and its route memory was not kept.
+     - ``scripts/pnr_table.py`` has read the reports of one routed unit, the large ``aly_pm`` of ``e8ae259``. Its figures agree with the flow's logs (no violation in the router's last count and an empty ``5_route_drc.rpt``, and the worst paths of ``pnr_timing.txt``). A unit with violations left has not been read.
+   * - setup of aly_pm on unit_gate_open
+     - The large ``aly_pm`` misses setup at the slow corner by 16.6 ps after detailed route (−39.9 ps after CTS) on its ``unit_gate_open`` outputs. Their 300 ps budget is referred to the ideal clock, and the launching flop sees 164 ps of clock insertion delay. The receiving units see the same kind of delay, so the connection closes once the clock tree of ``aly_top`` is balanced, but the unit fails against its own SDC, which has not been changed.
+   * - router memory of aly_cfg
+     - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
