@@ -787,6 +787,7 @@ module aly_wr_checker
     logic [LEN_PTR_W-1:0] entry;
     write_tag_t tag;
     logic [COUNT_W-1:0] number;
+    logic [LEN_PTR_W-1:0] distance;
     waiting_t waiting;
     response_ok = tag_level == ORDER_LEVEL_W'(b_span) &&
         tag_read + ORDER_PTR_W'(tag_level) == tag_write &&
@@ -798,7 +799,8 @@ module aly_wr_checker
     for (int j = 0; j < WRITES_MAX; j++) begin
       entry = response_read_q + LEN_PTR_W'(j);
       tag = write_tag_t'(tag_slots[tag_read+ORDER_PTR_W'(j)]);
-      number = issued_q - COUNT_W'(order_write_q - entry);
+      distance = order_write_q - entry;
+      number = issued_q - COUNT_W'(distance);
       waiting = waiting_t'(slot_state[ctx_q[entry]]);
       if (LEN_PTR_W'(j) < b_span) begin
         response_ok &= tag.record == (kind_q[entry] == WRITE_RECORD) && tag.ctx == ctx_q[entry];
