@@ -3855,7 +3855,9 @@ Formal proofs
 SymbiYosys proves, at small sizes, the properties that simulation misses
 most easily: write order, the top-two selection of the K-best tree, the
 lifetime of a list head and the quiesce bound. A proof of a whole K-best
-level's survivors is written but not yet closed. Each harness lives in its own folder under ``dv/formal``
+level's survivors and an unbounded proof of the write order are written
+but not yet closed. A proof that records follow the responses of their
+jobs' writes is closed, but too slow for CI on a loaded machine. Each harness lives in its own folder under ``dv/formal``
 with one ``.sby`` file. Through ``read_slang`` Yosys takes only a clocked
 ``assert property`` of one expression, so every property is written as
 ``!a || b`` there and again as concurrent SVA in the unit's bound checker,
@@ -3989,6 +3991,118 @@ reaches past the bytes that have entered (``a_stream_entered``), and that
 a done pulse finds every byte written (``a_stream_complete``). It takes
 the codeword and context of each write from the issue stage. The byte
 values are compared by the top-level testbench, not by the checker.
+
+Write order without bound
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/wr_stream`` aims to prove ``a_stream_order``,
+``a_stream_entered`` and ``a_stream_complete`` by k-induction, for streams
+of any length and any backpressure. ``aly_wr_stream_formal`` drives
+``aly_wr`` of the small build from free inputs with two contexts, whose
+jobs interleave at symbol ends, and binds ``aly_wr_checker`` to it. The
+harness wires the upper context bits to zero, so that Yosys drops the
+state of the other six contexts. The proof reads the checker with
+``ALY_FORMAL`` defined, which leaves out the assertions that Yosys cannot
+read, and it strengthens the induction with the checker's state lemmas
+(``a_input_state`` to ``a_stream_state``, listed in ``units/aly_wr.rst``).
+Every lemma is also checked in every simulation that binds the checker.
+
+The environment is assumed to behave as follows:
+
+* it changes the context only after an item with ``symbol_last`` or a
+  marker, and sends no item of a job between the job's marker and its done
+  pulse, so a context can carry one job after another;
+* the context table stays fixed, every LLR base is 32-byte aligned, a job
+  has 1 or 2 layers and a two-codeword job has 2;
+* no stream reaches 2^20 bytes, so that no byte count wraps;
+* the memory answers only writes whose last data beat it has taken, and
+  drives AWREADY, WREADY, BVALID, BRESP and ``gate_open`` freely otherwise;
+* reset is applied once, in the first cycle.
+
+The proof is not closed, so the folder holds an ``OUTSIDE_CI`` file. Run it
+with ``sby -f wr_stream.sby prove`` from its folder. Its base case passes at
+depth 2, and both induction runs so far ended on a lemma (see
+``known_issues.rst``). The cover task has not been run.
+
+``dv/tb/wr/run.sh`` checks the lemmas and the rest of ``aly_wr_checker`` in
+simulation. It builds ``aly_wr`` of the large build with the checker bound
+and a random testbench (``dv/tb/wr/tb_wr_top.sv``), then runs the seeds you
+name (1 and 2 by default). Each run sends 400 jobs in two contexts, whose
+symbols interleave at symbol ends, with 1 to 4 layers, one or two
+codewords, every modulation, some jobs ended early, about one marker in
+eight with status ABORTED, random AWREADY and WREADY, and a SLVERR on about
+one response in 50. A run
+passes when every job's done pulse has come and no assertion has fired.
+The test is not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - commit
+     - result
+   * - ``dv/tb/wr/run.sh 1 2 3``
+     - 0e2d848 (checker), testbench of eb70727
+     - every seed stopped on ``a_response_state``, at 861, 839 and 629 ns
+   * - ``dv/tb/wr/run.sh 1 2 3``
+     - eb70727
+     - all three seeds pass, 400 jobs each (1,496 writes answered on seed 1)
+
+Records after responses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/wr_record`` aims to prove, on ``aly_wr_issue`` alone, that a
+job's record is issued only when none of the job's LLR writes waits for its
+response (``a_record_after_b``) and that no LLR write of the job is issued
+after it (``a_record_last``). Both are also assertions of
+``aly_wr_checker``, stated there over every write the checker follows.
+``aly_wr_record_formal`` feeds the burst FIFO heads and the job-end FIFO
+head from free inputs for two contexts and follows the issued writes in a
+queue of its own. Its lemma ``a_model`` ties that queue to the tag FIFO,
+and every waiting record's response target to the issue numbers of its
+job's outstanding LLR writes. The harness checks its assertions in the
+same step, as immediate assertions, so that induction at depth 1 assumes
+them in every earlier step.
+
+The environment is assumed to behave as follows:
+
+* a job end heads a burst FIFO only together with the job-end entry of the
+  same context;
+* no burst or job end of a job is offered between the job's job end being
+  taken and its done pulse;
+* the memory answers only writes that have been issued;
+* the context table stays fixed and reset is applied once, in the first
+  cycle.
+
+The proof is closed by k-induction at depth 1 with the bitwuzla solver
+(``smtbmc bitwuzla``), and its cover task reaches a record issued after
+three writes at step 6. The table gives the wall-clock times that
+SymbiYosys reported for one run of each task, with ``sby -f wr_record.sby
+prove`` and ``sby -f wr_record.sby cover`` from the folder, with the
+harness of commit d178a7f and the engines that ``wr_record.sby`` names,
+while seven synthesis runs held the load average between 20 and 25 on the
+8-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - result
+     - wall-clock time
+   * - ``prove``
+     - smtbmc bitwuzla
+     - pass, k-induction at depth 1
+     - 1,440 s
+   * - ``cover``
+     - smtbmc yices
+     - ``c_record`` reached at step 6
+     - 35 s
+
+The same induction with yices did not end within 20 minutes, and ``abc
+pdr`` did not end within 30 minutes. Because the proof took longer than the
+600 s limit of ``make formal`` on the loaded machine, the folder holds an
+``OUTSIDE_CI`` file.
 
 Top-two tree
 ~~~~~~~~~~~~

@@ -386,7 +386,42 @@ Assertions
      - a switch finds no unwritten byte and no open burst in either packer
    * - ``a_record_order``
      - records are issued in sequence order, and a waiting record's context never repeats
+   * - ``a_record_after_b``
+     - a record is issued only when no LLR write of its job is waiting for its response
+   * - ``a_record_last``
+     - no LLR write of a job is issued after the job's record
 
 ``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` restate
 for every byte the write order proof of ``dv/formal/wr_order``, described
 in the Formal proofs section of ``verification.rst``.
+
+The checker also holds the state lemmas that the unbounded proof of
+``dv/formal/wr_stream`` needs, and every simulation checks them as well.
+They follow each beat from the packer to the W channel by a copy, per beat
+buffer entry, of the beat's context, beat address and index in its burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - state it ties together
+   * - ``a_input_state``
+     - the input register and the flush step against the last item taken
+   * - ``a_packer_state``
+     - fill point, mark and open burst of each packer
+   * - ``a_job_state``
+     - the bytes each job has entered, packed and written against the packer, the job table and the job's phase
+   * - ``a_ring_state``
+     - every beat buffer entry against the issued, queued or open burst that covers it
+   * - ``a_order_state``
+     - the write order FIFO, the fetch position, the staged beat and the W register against the issued bursts
+   * - ``a_response_state``
+     - the response tags, the waiting records and their response targets against the outstanding writes
+   * - ``a_token_state``
+     - the job ends in both burst FIFOs against the job-end FIFO
+   * - ``a_stream_state``
+     - every beat in flight starts where the one before it in its stream ended
+
+These lemmas are single expressions, because Yosys reads only that form.
+The other assertions of the checker are left out of the proof with
+``ALY_FORMAL``.
