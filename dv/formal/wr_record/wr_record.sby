@@ -10,7 +10,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top aly_wr_record_formal aly_pkg.sv aly_wr_pkg.sv aly_fifo.sv aly_wr_issue.sv aly_wr_record_formal.sv
