@@ -4102,7 +4102,8 @@ while seven synthesis runs held the load average between 20 and 25 on the
 The same induction with yices did not end within 20 minutes, and ``abc
 pdr`` did not end within 30 minutes. Because the proof took longer than the
 600 s limit of ``make formal`` on the loaded machine, the folder holds an
-``OUTSIDE_CI`` file.
+``OUTSIDE_CI`` file. The assertion ``a_record_after_b`` of the checker has
+not yet been run in simulation against a copy with a fault.
 
 Top-two tree
 ~~~~~~~~~~~~
@@ -4200,6 +4201,9 @@ Each proof was run once on a copy with a fault, which it must reject.
    * - ``kb_seed_head``
      - ``aly_kb`` accepts a vector with 128 in flight (``<=`` for ``<`` in ``id_free``)
      - the induction fails on ``a_flight_limit``
+   * - ``wr_record``, ``prove``
+     - ``aly_wr_issue`` issues a record without waiting for ``slot_acked_q``
+     - the induction fails on ``a_record_after_b`` (yices), and in bounded mode the same assertion fails at step 4
 
 The checker assertions were tried the same way in simulation. With the tie
 fault in a copy, ``dv/tb/run_unit_tests.sh kb_tie`` stopped on
