@@ -730,7 +730,9 @@ module aly_wr_checker
 
   always_comb begin
     logic [LEN_PTR_W-1:0] entry;
+    logic [BEAT_OFFSET_W-1:0] offset;
     order_t order;
+    offset = '0;
     order_ok = aw_pending == (m_axi_awvalid && !aw_held_q) &&
         (!aw_pending || len_write_q + 1'b1 == order_write_q) &&
         order_level == ORDER_LEVEL_W'(order_write_q - fetch_entry) &&
@@ -742,6 +744,13 @@ module aly_wr_checker
       entry = len_read_q + LEN_PTR_W'(j);
       if (LEN_PTR_W'(j) < w_span && kind_q[entry] == WRITE_RECORD) begin
         order_ok &= entry_last[entry] == '0;
+      end
+      if (LEN_PTR_W'(j) < w_span && kind_q[entry] != WRITE_RECORD) begin
+        offset = addr_q[entry][BEAT_OFFSET_W-1:0];
+        if (aw_pending && entry == len_write_q) begin
+          offset = m_axi_awaddr[BEAT_OFFSET_W-1:0];
+        end
+        order_ok &= kind_q[entry] != write_kind_e'(3) && offset == '0;
       end
     end
     for (int j = 0; j < WRITES_MAX; j++) begin
