@@ -4021,8 +4021,10 @@ The environment is assumed to behave as follows:
 
 The proof is not closed, so the folder holds an ``OUTSIDE_CI`` file. Run it
 with ``sby -f wr_stream.sby prove`` from its folder. Its base case passes at
-depth 2, and both induction runs so far ended on a lemma (see
-``known_issues.rst``). The cover task has not been run.
+depth 2. The induction runs so far either ended on a lemma or on
+``a_stream_order``, each time in a state that the lemmas did not yet
+exclude, or were stopped undecided (see ``known_issues.rst``). The cover
+task has not been run.
 
 ``dv/tb/wr/run.sh`` checks the lemmas and the rest of ``aly_wr_checker`` in
 simulation. It builds ``aly_wr`` of the large build with the checker bound
@@ -4045,8 +4047,8 @@ The test is not part of ``make test``.
      - 0e2d848 (checker), testbench of eb70727
      - every seed stopped on ``a_response_state``, at 861, 839 and 629 ns
    * - ``dv/tb/wr/run.sh 1 2 3``
-     - eb70727
-     - all three seeds pass, 400 jobs each (1,496 writes answered on seed 1)
+     - eb70727 and 7874bc7
+     - all three seeds pass, 400 jobs each, with 1,496, 1,528 and 1,558 writes answered
 
 Records after responses
 ~~~~~~~~~~~~~~~~~~~~~~~
