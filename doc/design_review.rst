@@ -5,7 +5,9 @@ The plan was reviewed against the requirements before design work began, by
 reviewers who had no part in it and who worked concrete cases through it.
 A second reading of the plan added cases C1 to C3. The change that lets
 CP-OFDM and DFT-spread jobs take turns at the merges was reviewed the same
-way before its RTL was written, which added R18 to R22. Each finding below has
+way before its RTL was written, which added R18 to R23, and R24 was found
+while a reader that serves both modes side by side was designed. Each
+finding below has
 its failing case, its severity, the fix now in the design (or the reason for
 none) and the test or run that covers it. A finding whose covering test does
 not exist yet says so, and it is also listed in ``known_issues.rst``.
@@ -127,12 +129,12 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
    * - R19
      - Two carriers on air at once. Reads and input credit are in job order, so with one job per symbol in the order the symbols end, a symbol that ends later cannot be credited before every record of the job ahead of it. An NR 1 × 3,240 DFT-spread symbol queued behind a CP-OFDM symbol is then read in one burst of about 3,500 beats after its end, and a CP-OFDM symbol that ends after a DFT-spread symbol waits at the reader for that job's records.
      - high
-     - None in this change. A fix needs a credit register and an RE cursor per mode in aly_rd. ``interface.rst`` (Jobs in flight together) states the limit, and ``known_issues.rst`` lists it.
+     - None in this RTL. A design with a credit register per mode (INPUT_CREDIT and DFTS_CREDIT) and two lanes in aly_rd, each with its own job queue, cursors and staging, taking turns on the AR channel by burst and on the chan and re streams by channel group, was built and measured. It lowered the CP-OFDM worst of seeds 0 to 3 from 10,144, 3,490, 42,030 and 32,889 cycles to 5,824, 2,585, 37,233 and 4,038, but missed target 2 in all four (R20, R24) and broke aborts with both modes interleaved in aly_mmse, so it was not taken. With the modes interleaved in aly_mmse, the clear rule of R22 deadlocks, and a paced channel group that enters aly_mmse before its REs have credit holds the other mode's groups behind it, so such a reader must also limit the DFT-spread symbols between itself and the merges and issue a paced group only after its records are requested. ``interface.rst`` (Jobs in flight together) states the limit, and ``known_issues.rst`` lists it.
      - dfts_mixed_traffic seeds 0 to 3, which run an NR CP-OFDM carrier and a DFT-spread carrier whose symbols overlap, one job per symbol in the order the symbols end, and fail when a symbol misses its bound
    * - R20
      - A ready LTE-A DFT-spread symbol that arrives just after a full-band CP-OFDM symbol's first RE passed the leader waits for that whole CP-OFDM segment, about 11,893 cycles at air rate, which gives 8,797 + 11,893 = 20,690 cycles against 20,000.
      - high
-     - None. The wait is bounded by one CP-OFDM segment, stated in ``microarchitecture.rst`` and asserted by ``a_b_wait_bound``. Ending a segment at a channel group would need a result queue per job in aly_qr, because aly_qr takes channel groups ahead of their REs. ``known_issues.rst`` lists the miss.
+     - None. The wait is bounded by one CP-OFDM segment, stated in ``microarchitecture.rst`` and asserted by ``a_b_wait_bound``. Ending a segment at a channel group needs a change in aly_qr, which takes channel groups ahead of their REs into one group-result FIFO: a second group-result FIFO, so that the groups from aly_rd and those from aly_white fill one FIFO each in the order of their own source, and an RE takes its result from the FIFO of its source. The chan merge in front of aly_qr would then go, and the leader could end a CP-OFDM segment after any channel group with its REs. The abort rules of aly_qr (a group counts as present once its last column is in) would apply per FIFO. ``known_issues.rst`` lists the miss.
      - ``a_b_wait_bound`` in every large-build simulation; dfts_mixed_traffic fails when a DFT-spread symbol's last LLR comes more than 20,000 cycles after its last RE
    * - R21
      - The budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier counted engine cycles only. At G = 2 aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and the read port 1.12 beats per cycle.
@@ -144,6 +146,11 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - medium
      - The rule counts every DFT-spread job started before, reading or not, until its eq marker leaves aly_mmse, which is what aly_mix_lead records from the job start. Its checker asserts the rule against its own record of start order (``a_a_clear``).
      - ``a_a_clear`` in every large-build simulation; dfts_mixed_traffic and the random mixed-traffic tests
+   * - R24
+     - The load table of Mixed traffic counted ``aly_qr`` and the read port at G = 2 only. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
+     - high
+     - None. Both cases are beyond the block and are listed in ``known_issues.rst``.
+     - dfts_mixed_traffic seeds 0, 2 and 3
    * - R23
      - The interface advised one job per symbol to get a symbol's record early, but a one-symbol CP-OFDM job behind a one-symbol DFT-spread job still holds its record until the DFT-spread record is issued.
      - low

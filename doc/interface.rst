@@ -647,8 +647,10 @@ DFT-spread jobs. The table gives what you see when jobs overlap.
 
    * - item
      - order
-   * - RE, header and channel reads, input credit
+   * - RE reads and input credit
      - job order, as for jobs one after another; credit is taken when a record is requested, whatever the detection order
+   * - header and channel reads
+     - job order, and they can run ahead of the RE reads into later jobs
    * - JOB_SEQ and the sequence number of a job
      - given when the job starts, in ring order
    * - LLR writes of one codeword stream
@@ -667,8 +669,12 @@ no change. Only the time between a job's last LLR write and its record can
 grow, up to the time at which every older job's record has been issued.
 No target bounds that time, because target 2 is measured on the LLR writes.
 
-Reads and input credit stay in job order, so a job is read only after every
-older job's records have been requested. A CP-OFDM job overtakes a
+RE reads and input credit stay in job order, so a job's RE records are read
+only after every older job's records have been requested. Header and
+channel reads run ahead of the RE reads and can reach later jobs: the header
+and channel block of a job without PACED can be read while an older paced
+job waits for credit. A paced job's header and channel still wait for the
+credit of its symbol's first record (see Input pacing). A CP-OFDM job overtakes a
 DFT-spread job in detection once the DFT-spread job's input is complete,
 which is the case when you queue one job per symbol in the order the
 symbols end and credit each job's records as they arrive. Two carriers

@@ -29,11 +29,13 @@ Targets
    * - target
      - state
    * - 2, two carriers on air at the same time
-     - Reads and input credit are in job order (design-review finding R19). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. A fix needs a credit register and an RE cursor per mode in ``aly_rd``. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail: CP-OFDM worst 10,138 and 3,497 cycles beside LTE-A 4 × 1,200 (G = 2 and 12), 42,030 and 32,936 beside NR 1 × 3,240, with DFT-spread worst 16,913, 11,937, 54,947 and 45,874.
+     - Reads and input credit are in job order (design-review finding R19). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail: CP-OFDM worst 10,138 and 3,497 cycles beside LTE-A 4 × 1,200 (G = 2 and 12), 42,030 and 32,936 beside NR 1 × 3,240, with DFT-spread worst 16,913, 11,937, 54,947 and 45,874. A second design gave each mode its own credit register and read the two modes in two lanes of ``aly_rd`` that take turns by burst and by channel group. It was built and measured but is not in this RTL, because it broke aborts with both modes in ``aly_mmse`` (``dfts_abort`` and ``dfts_abort_busy`` failed, and one random mixed run never completed its abort). Its best figures, with each carrier credited in its own register, were CP-OFDM worst 5,824, 2,585, 37,233 and 4,038 cycles and DFT-spread worst 20,758, 20,785, 46,420 and 49,522 for seeds 0 to 3, so it also missed target 2 in all four. Seeds 4 to 7 passed with it (seed 6 at 2,959). The remaining misses follow from R20 and R24, and seeds 0, 2 and 3 ask for more than the block's rate (R24). Target 2 with two carriers on air is therefore not met after two attempts.
    * - 2, DFT-spread symbol beside a CP-OFDM carrier
      - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R20). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
    * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
-     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R21), so the CP-OFDM backlog grows every symbol and target 2 is missed (``dfts_mixed_traffic`` seed 2).
+     - Needs 110% of the rate of ``aly_qr`` and about 1.12 beats per cycle of the read port (R21), so the CP-OFDM backlog grows every symbol and target 2 is missed (``dfts_mixed_traffic`` seed 2). The pair also needs 110% of ``aly_mmse``, which takes one RE item every two cycles, at any G (R24).
+   * - 2, LTE-A 4 × 1,200 DFT-spread beside a full-band CP-OFDM carrier at G = 2
+     - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
      - Not shown to be met by the K-best engine of the large build. ``aly_kb`` synthesized alone had a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lay on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counted a store freed early by a list launched in the same cycle, and a launch waited for the next level's report. The RTL has since been changed so that the report uses registered state only and each level runs one phase ahead of the level above (``units/aly_kb.rst``). A Yosys cone check shows that no level's launch depends combinationally on another level's, but the engine has not been synthesized again to the end, so its slack is not known. The small build's engine (four levels) met the clock with +1,249 ps before the change. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
    * - multiplier sharing
@@ -51,7 +53,7 @@ Failing tests
    * - test
      - reason
    * - ``dfts_mixed_traffic``, seeds 0 to 3
-     - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,144 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R18) and, for seed 2, ``aly_qr`` and the read port lack the rate (R20). ``verification.rst`` tabulates the figures.
+     - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,144 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R19) and, for seeds 0, 2 and 3, ``aly_qr``, ``aly_mmse`` or the read port lack the rate (R21, R24). ``verification.rst`` tabulates the figures.
    * - ``dfts_mixed_traffic``, seed 6
      - An NR 1 × 3,240 DFT-spread symbol followed by four full-band CP-OFDM symbols at G = 2. The CP-OFDM symbol right after it takes 3,019 cycles against 3,000 (``.ci/run`` of commit d906dc0). It met the bound by 24 cycles on the branch that built the segment merges, before the K-best levels were given their own phases. At G = 2 ``aly_qr`` needs 3 cycles per RE, so the CP-OFDM symbol has little slack left after the DFT-spread symbol's 3,240 items pass the merges at one per cycle.
 
