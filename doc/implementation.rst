@@ -359,31 +359,20 @@ on the netlists of one or more work folders, a later folder winning:
    scripts/boundary.py large build/syn/large/boundary build/syn/large
 
 The check was run on the netlists that ``scripts/synth.sh`` made from
-commit d30ff0d. The dispatcher and collector were synthesized from the same
-RTL with ``scripts/synth.sh <build> <work> aly_kb_dispatch
-aly_kb_collect``. Each build was then timed, and its glue synthesized and
-checked, with ``ALY_NETLISTS="<runs of d30ff0d> <dispatcher and collector
-run>" scripts/synth.sh <build> <work>`` at commit 1acbf6f. Units that
-finished later or whose constraints changed were timed again by runs that
-name them: the large build's ``aly_lin`` at commit 6ef23d7, ``aly_rd`` of
-both builds and the small build's ``aly_qr`` at 27fc246, and ``aly_idft``
-at 0ca034d. Both builds' boundaries were then checked with
-``scripts/boundary.py <build> <work>/boundary <work> <runs>`` at commit
-27fc246. The ``aly_idft`` pair came later and changes no figure of the
-check, which sets its own port delays. These units had no netlist yet,
-because their runs had not finished:
+commit e8ae259, every unit of both builds started together, with the glue
+of each top synthesized from the same commit. The units were then timed
+again with the SDC of the current commit, which adds the pairs of
+``aly_white`` and ``aly_mmse``, by ``ALY_NETLISTS="<runs of e8ae259>"
+scripts/synth.sh <build> <work> <units>``, and the boundaries checked with
+``scripts/boundary.py <build> <work> <runs of e8ae259> <glue run>``. The
+RTL is that of the current commit, because no file of ``rtl/large.f`` or
+``rtl/small.f`` has changed since e8ae259 (``git diff e8ae259 -- rtl``
+lists only checker files). When only some files change,
+``scripts/unit_digest.py <build> <unit> ...`` prints a digest of each
+unit's elaborated netlist with source locations removed, so you can see
+which netlists a change leaves valid.
 
-.. list-table::
-   :header-rows: 1
-
-   * - build
-     - units not checked
-   * - large
-     - ``aly_qr``, ``aly_mmse``, ``aly_white``, ``aly_kb``
-   * - small
-     - ``aly_mmse``, ``aly_kb``
-
-Every unit with a netlist meets the new SDC at the slow corner, and in
+Every unit that has a netlist meets the SDC at the slow corner, and in
 each its worst path ends at a port, as the budget intends:
 
 .. list-table::
@@ -407,7 +396,7 @@ each its worst path ends at a port, as the budget intends:
      - ``gate_open`` to ``m_axi_rready``
    * - ``aly_wr``
      - +71.8
-     - +69.5
+     - +70.0
      - ``gate_open`` to ``m_axi_bready``
    * - ``aly_llr``
      - +77.5
@@ -418,13 +407,21 @@ each its worst path ends at a port, as the budget intends:
      - +68.7
      - ``busy`` (large), ``lin_disp_item`` (small)
    * - ``aly_qr``
-     - not run
+     - not finished
      - +30.0
-     - ``busy``
+     - ``busy`` (small)
+   * - ``aly_mmse``
+     - not finished
+     - +103.9
+     - ``rd_mmse_chan_item`` to ``rd_mmse_chan_ready`` (small)
    * - ``aly_idft``
      - +110.3
      - none
      - ``idft_white_item``
+   * - ``aly_white``
+     - +57.5
+     - none
+     - ``white_qr_chan_item``
    * - ``aly_kb_dispatch``
      - +125.6
      - +105.6
@@ -433,115 +430,70 @@ each its worst path ends at a port, as the budget intends:
      - +144.2
      - +210.2
      - ``array_llr_ready`` to the collector's readies
+   * - ``aly_kb``
+     - not finished
+     - +49.6
+     - ``gate_open`` to ``disp_kb_ready`` (small)
 
-The glue of ``aly_top`` is 2,721 cells (252 µm², 60 flops) and that of
-``aly_top_small`` 49 cells. Every timed boundary fits its 2,800 ps. The
-check still fails, on the missing netlists above. The worst connections
-of each build were:
+Before the pairs of ``aly_white`` and ``aly_mmse`` were added, the large
+``aly_white`` missed by 340.7 ps and the small ``aly_mmse`` by 485.5 ps, on
+the same kind of port: ``aly_white`` decodes ``idft_white_ready`` from the
+offered item's marker and context and ``mmse_white_ready`` from the offered
+valid, ``aly_mmse`` decodes both input readies from the offered item, and
+both decode ``busy`` from many flops. Each such port now takes a budget
+pair, as the readies of ``aly_qr`` and ``aly_idft`` already did.
+
+The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
+``aly_top_small`` 49 cells (5 µm²). In the small build all 98 connections
+fit, and the check passes with the worst at 2,127.8 ps. The large build's check fails, because its
+``aly_mmse``, ``aly_qr`` and ``aly_kb`` had no netlist yet. The
+worst connections of the small build were:
 
 .. list-table::
    :header-rows: 1
 
-   * - build
-     - driver
+   * - driver
      - receiver
      - driver (ps)
      - glue (ps)
      - receiver (ps)
      - total (ps)
-   * - large
-     - ``u_rd.rd_cfg_credit_take_valid``
-     - ``u_cfg``
-     - 743
-     - 0
-     - 731
-     - 1,475
-   * - large
-     - ``u_kb_array.u_collect.disp_coll_bypass_ready``, through from ``u_llr.array_llr_ready``
-     - ``u_kb_array.u_dispatch``
-     - 1,157
-     - 0
-     - 194
-     - 1,351
-   * - large
-     - ``u_kb_array.u_collect.disp_coll_order_ready``, through from ``u_llr.array_llr_ready``
-     - ``u_kb_array.u_dispatch``
-     - 1,131
-     - 0
-     - 158
-     - 1,289
-   * - large
-     - ``u_llr.array_llr_ready``
-     - ``u_kb_array.u_collect``
-     - 905
-     - 0
-     - 304
-     - 1,209
-   * - large
-     - ``u_kb_array.u_collect.array_llr_item``
-     - ``u_llr``
-     - 99
-     - 0
-     - 1,062
-     - 1,162
-   * - large
-     - ``u_llr.busy``
-     - ``u_pm.unit_busy[6]``
-     - 899
-     - 0
-     - 251
-     - 1,151
-   * - large
-     - ``u_cfg.cfg_all_noise_floor_mant``
-     - ``u_rd``
-     - 114
-     - 0
-     - 1,015
-     - 1,129
-   * - small
-     - ``u_top.u_rd.rd_re_item``
-     - ``u_top.u_qr.rd_qr_re_item``
+   * - ``u_rd.rd_re_item``
+     - ``u_qr.rd_qr_re_item``
      - 360
      - 0
      - 1,768
      - 2,128
-   * - small
-     - ``u_top.u_cfg.cfg_all_job``
-     - ``u_top.u_qr``
+   * - ``u_cfg.cfg_all_job``
+     - ``u_qr``
      - 99
      - 0
      - 1,648
      - 1,747
-   * - small
-     - ``u_top.u_rd.rd_re_valid``
-     - ``u_top.u_qr.rd_qr_re_valid``, through the stream fork
+   * - ``u_rd.rd_re_valid``
+     - ``u_qr.rd_qr_re_valid``, through the stream fork
      - 173
      - 52
      - 1,470
      - 1,696
-   * - small
-     - ``u_top.u_pm.unit_gate_open[2]``
-     - ``u_top.u_qr.gate_open``
+   * - ``u_pm.unit_gate_open[2]``
+     - ``u_qr.gate_open``
      - 157
      - 0
      - 1,512
      - 1,669
-   * - small
-     - ``u_top.u_rd.rd_cfg_credit_take_valid``
-     - ``u_top.u_cfg``
+   * - ``u_rd.rd_cfg_credit_take_valid``
+     - ``u_cfg``
      - 749
      - 0
      - 758
      - 1,507
 
-The other 87 connections of the large build are at most 1,090 ps and the
-other 75 of the small build at most 1,305 ps. The driver figure of a path
-through a unit without a flop includes the upstream unit, so the
-collector's readies carry the 905 ps of ``aly_llr``. The longest glue
-delay is 401 ps, from the job FIFO of the ``aly_lin`` merge
-(``g_dfts.u_lin_merge.u_jobs``) to ``u_lin.mmse_lin_item``, a path of
-1,040 ps in all. The ready of ``aly_qr`` reaches ``aly_rd`` in 1,271 ps,
-of which 944 ps are the arrival at the ``aly_qr`` port.
+The other 93 connections of the small build are at most 1,402 ps. The
+driver figure of a path through a unit without a flop includes the upstream
+unit. The ready of ``aly_qr`` reaches ``aly_rd`` in 1,271 ps, of which
+944 ps are the arrival at the ``aly_qr`` port, and the ready of
+``aly_mmse`` in 969 ps.
 
 RAM macros
 ~~~~~~~~~~
@@ -618,16 +570,15 @@ assumptions. The netlist reset check uses its own models
 Results
 ~~~~~~~
 
-The table gives every unit run so far, with cells, area and macros from
-``synth_stat.txt``, flop bits as the flop cells of the netlist, multipliers
-from the census and the worst setup slack at the slow corner. Its slacks
-were measured with the earlier SDC, which gave every output 600 ps of
-output delay. The units timed with the current SDC are listed under
-Boundary check. The units
-marked with the first command were run from the previous version of
-``scripts/synth.sh``, which synthesized the unit flat with its default
-parameters. Those equal the large build's, except that ``aly_cfg`` was run
-with ``DFTS_EN`` = 1.
+Every unit of both builds was synthesized from commit e8ae259, all runs
+started together on an 8-core machine (``NUM_CORES=2 scripts/synth.sh
+<build> <work> <units>``, one work folder per group of units). Cells, area
+and macros come from ``synth_stat.txt``, flop bits are the flop cells of
+the netlist, multipliers come from the census, and the run time is that of
+the flow. The worst setup slack at the slow corner is from the timing of
+the same netlists with the SDC of the current commit (``ALY_NETLISTS="<runs
+of e8ae259>" scripts/synth.sh <build> <work> <units>``). The RTL of every
+unit is that of the current commit (see Boundary check).
 
 .. list-table::
    :header-rows: 1
@@ -640,97 +591,142 @@ with ``DFTS_EN`` = 1.
      - macros
      - multipliers
      - worst slack (ps)
-     - command
+     - minutes
    * - ``aly_cfg``
      - large
-     - 12,584
-     - 2,695
+     - 12,482
+     - 2,699
      - 3,210
      - 2
      - 0
-     - +1,444
-     - ``scripts/synth.sh large <work> aly_cfg aly_rd aly_wr aly_llr aly_lin``
+     - +74.9
+     - 1
+   * - ``aly_pm``
+     - large
+     - 5,805
+     - 725
+     - 513
+     - 0
+     - 1
+     - +35.3
+     - 0
    * - ``aly_rd``
      - large
-     - 133,528
-     - 17,847
-     - 7,582
+     - 135,134
+     - 18,126
+     - 7,587
      - 8
      - 42
-     - +937
-     - as above
+     - +74.5
+     - 16
    * - ``aly_wr``
      - large
-     - 26,257
-     - 4,338
-     - 3,584
+     - 31,363
+     - 5,090
+     - 4,493
      - 12
      - 2
-     - +1,578
-     - as above
+     - +71.8
+     - 2
    * - ``aly_llr``
      - large
-     - 108,014
-     - 13,056
+     - 105,547
+     - 12,833
      - 8,133
      - 0
      - 32
-     - +1,247
-     - as above
+     - +77.5
+     - 12
    * - ``aly_lin``
      - large
-     - 148,570
-     - 17,970
-     - 6,043
+     - 152,167
+     - 18,524
+     - 6,542
      - 0
      - 72
-     - +861
-     - as above
-   * - ``aly_pm``
+     - +43.1
+     - 24
+   * - ``aly_idft``
      - large
-     - 1,841
-     - 217
-     - 137
-     - 0
-     - 0
-     - +760
-     - ``scripts/synth.sh large build/syn/large aly_pm``, on an earlier version; the synthesis step of ``scripts/pnr.sh`` gives 5,805 cells and 725 µm² on the current RTL
+     - 174,775
+     - 43,389
+     - 10,517
+     - 80
+     - 83
+     - +110.3
+     - 25
+   * - ``aly_white``
+     - large
+     - 193,438
+     - 24,705
+     - 11,499
+     - 11
+     - 59
+     - +57.5
+     - 41
+   * - ``aly_mmse``
+     - large
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``aly_qr``
      - large
-     - 1,097,575
-     - 140,736
-     - 40,669
-     - 71
-     - 276
-     - +313
-     - ``scripts/synth.sh large build/syn/large aly_qr``, before the column-pair isolation, the DFT-spread group end and the abort drop rule were added
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``aly_kb_dispatch``
+     - large
+     - 24,589
+     - 4,181
+     - 5,149
+     - 2
+     - 0
+     - +125.6
+     - 1
+   * - ``aly_kb_collect``
+     - large
+     - 7,337
+     - 1,069
+     - 1,415
+     - 0
+     - 0
+     - +144.2
+     - 0
+   * - ``aly_kb``
+     - large
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``aly_cfg``
      - small
-     - 12,501
-     - 2,697
+     - 12,479
+     - 2,693
      - 3,210
      - 2
      - 0
-     - +1,452
-     - ``scripts/synth.sh small build/syn/small aly_pm aly_cfg aly_wr aly_rd aly_llr aly_lin``
+     - +74.9
+     - 1
    * - ``aly_pm``
      - small
-     - 1,642
-     - 193
-     - 119
+     - 5,010
+     - 635
+     - 458
      - 0
+     - 1
+     - +87.2
      - 0
-     - +760
-     - as above
-   * - ``aly_wr``
-     - small
-     - 25,570
-     - 4,258
-     - 3,425
-     - 12
-     - 2
-     - +1,508
-     - as above
    * - ``aly_rd``
      - small
      - 86,395
@@ -738,107 +734,95 @@ with ``DFTS_EN`` = 1.
      - 6,245
      - 8
      - 26
-     - +1,167
-     - as above
+     - +74.5
+     - 10
+   * - ``aly_wr``
+     - small
+     - 30,012
+     - 4,901
+     - 4,301
+     - 12
+     - 2
+     - +70.0
+     - 2
    * - ``aly_llr``
      - small
-     - 62,498
-     - 7,795
-     - 5,587
+     - 60,669
+     - 7,607
+     - 5,507
      - 0
      - 16
-     - +1,212
-     - as above
+     - +77.5
+     - 7
    * - ``aly_lin``
      - small
-     - 80,853
-     - 10,054
-     - 4,493
+     - 85,337
+     - 10,563
+     - 4,908
      - 0
      - 36
-     - +882
-     - as above
+     - +68.7
+     - 13
+   * - ``aly_mmse``
+     - small
+     - 379,152
+     - 47,798
+     - 15,409
+     - 14
+     - 104
+     - +103.9
+     - 80
    * - ``aly_qr``
      - small
-     - 273,131
-     - 38,417
-     - 15,953
+     - 275,611
+     - 38,690
+     - 16,082
      - 53
      - 62
-     - +618
-     - ``scripts/synth.sh small <work> aly_qr aly_mmse aly_kb_array``, before the abort drop rule was added
-   * - ``aly_mmse``
+     - +30.0
+     - 53
+   * - ``aly_kb_dispatch``
      - small
-     - 387,917
-     - 53,219
-     - 13,180
-     - 74
-     - 108
-     - +405
-     - as above, before the Cholesky steps were shared and the abort drop rule was added
-   * - ``aly_kb_array``
+     - 22,150
+     - 3,814
+     - 4,538
+     - 2
+     - 0
+     - +105.6
+     - 1
+   * - ``aly_kb_collect``
      - small
-     - 464,294
-     - 66,460
-     - 46,453
-     - 28
+     - 6,453
+     - 978
+     - 1,415
+     - 0
+     - 0
+     - +210.2
+     - 0
+   * - ``aly_kb``
+     - small
+     - 439,296
+     - 61,651
+     - 40,509
+     - 26
      - 88
-     - +1,249
-     - as above, on the current RTL
-   * - ``aly_idft``
-     - large
-     - 163,493
-     - 42,210
-     - 12,072
-     - 80
+     - +49.6
      - 83
-     - +947
-     - ``scripts/synth.sh large <work> aly_idft``
-   * - ``aly_white``
-     - large
-     - 191,015
-     - 24,080
-     - 10,830
-     - 11
-     - 58
-     - +858
-     - the flow's ``synth`` target with ``ALY_TOP=aly_white``, then OpenSTA (``units/aly_white.rst``)
-   * - ``aly_mmse``
-     - large
-     - 1,317,896
-     - 168,069
-     - 39,216
-     - 84
-     - 354
-     - +240
-     - ``scripts/synth.sh large build/syn/large aly_mmse``, with the shared Cholesky steps, before their absent-layer hold, the FIFO packing and the split of the step
-   * - ``aly_kb``, one engine
-     - large
-     - 1,352,451
-     - 188,809
-     - 125,909
-     - 66
-     - 232
-     - −1,639
-     - ``scripts/synth.sh large build/syn/large aly_kb``
 
-One K-best engine of the large build missed the clock by 1,639 ps. The
-failing paths, 1,164 endpoints in levels 0 to 4, all ran along one
-combinational chain that started at the engine's phase register, entered
-level 7 and passed through every level down to the selection pointer of
-level 0. A level launches a slot only when the next level reports a free
-store (``down_slot_free``), and a level's own report (``up_slot_free``)
-counted a store as free early when the slot's list was ending, which
-included a list launched in the same cycle. The decision therefore rippled
-back through all eight levels of a 4-layer engine at about 400 ps per
-level. The small build's engine has four levels and meets the clock
-(+1,249 ps). The run took 158 minutes on 2 cores.
 
-The chain has since been cut. Each level now runs one phase ahead of the
-level above it and reports a free store from registered state only
-(``units/aly_kb.rst``), so a launch depends on registers of the next level
-and not on its launch. The engine has not been synthesized again, and the
-row above still gives the result from before the change.
+The large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb`` were still being
+mapped by ABC, one kept submodule at a time, when these results were taken,
+so their timing with the current RTL is not known. Their earlier runs on
+older RTL met the clock (``aly_mmse`` +240 ps and ``aly_qr`` with the
+earlier SDC) or missed it before the level chain was cut (``aly_kb``).
+``known_issues.rst`` lists them.
+
+Before its level chain was cut, one K-best engine of the large build
+missed the clock by 1,639 ps, on one combinational chain through all eight
+levels: a level launched a slot only when the next level reported a free
+store, and that report counted a store freed by a list launched in the
+same cycle. Each level now runs one phase ahead of the level above it and
+reports a free store from registered state only (``units/aly_kb.rst``).
 
 The cut was checked on the large engine with Yosys. The engine was read
 with ``read_slang -DALY_ASAP7 --no-implicit-memories`` and top ``aly_kb``
@@ -849,46 +833,9 @@ of its ``up_slot_free`` was intersected with the ``launch`` of every other
 level. Every intersection is empty. The same commands on the RTL before the
 change find the other levels' launches in the cones, so the check can fail.
 
-The large build's ``aly_mmse`` meets the clock with +240 ps. Its worst path
-ends at the input of the result FIFO's register files, and the run took 185
-minutes on 2 cores. It was run on the version with the shared Cholesky
-steps, before their absent-layer hold, the FIFO packing and the split of
-the step, which the census shows leave its multipliers unchanged.
-
-The ``aly_idft`` flop bits are the Yosys ``stat -width`` count of
-``units/aly_idft.rst``, and the ``aly_white`` flop bits the count of
-``units/aly_white.rst``, not flop cells of the netlist. Every unit in the table except ``aly_kb`` of the large build meets the
-3.0 ns clock at the slow corner, and no RTL has been changed for timing. The SDC holds two exceptions, the reset
-input of ``aly_top`` and the gated clock outputs of ``aly_pm``, each with
-its reason (Place and route). The worst path of ``aly_qr`` lies in step 0, and the run took
-136 minutes, most of it in ABC on the rotator and the four steps.
-
-The units below have not finished synthesis. Their flop bits come from the
-census, before the flow's optimization, and their macros from the
-elaborated RAM wrappers (``ALY_CENSUS_ONLY=1 scripts/synth.sh <build>
-<work> <unit>``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - build
-     - flop bits
-     - macros
-     - multipliers
-     - state
-   * - ``aly_mmse``
-     - small
-     - 17,795
-     - 14
-     - 104
-     - census only, not synthesized
-   * - ``aly_kb_array``
-     - large
-     - 261,778
-     - 134
-     - 464
-     - not finished after three and a half hours; its two engines are synthesized one at a time as ``aly_kb`` (above), and its dispatcher and collector as their own tops (see Boundary check)
+The SDC holds two exceptions, the reset input of ``aly_top`` and the gated
+clock outputs of ``aly_pm``, each with its reason (Place and route). No RTL
+has been changed for timing.
 
 The small build's ``aly_mmse`` FIFOs store only the lanes of two layers
 and four antennas. Its result FIFO (9 × 619 bits) takes 14
