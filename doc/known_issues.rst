@@ -37,7 +37,7 @@ Targets
    * - 2, LTE-A 4 × 1,200 DFT-spread beside a full-band CP-OFDM carrier at G = 2
      - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
-     - Not shown to be met by the K-best engine of the large build. ``aly_kb`` synthesized alone had a worst slack of −1,639 ps at the slow corner, with 1,164 failing endpoints in levels 0 to 4 (``implementation.rst``). They lay on one combinational chain through all eight levels, because a level's free-store report (``up_slot_free``) counted a store freed early by a list launched in the same cycle, and a launch waited for the next level's report. The RTL has since been changed so that the report uses registered state only and each level runs one phase ahead of the level above (``units/aly_kb.rst``). A Yosys cone check shows that no level's launch depends combinationally on another level's, but the engine has not been synthesized again to the end, so its slack is not known. The small build's engine (four levels) met the clock with +1,249 ps before the change. The build is synthesized unit by unit, not as one netlist. Unit outputs are now budgeted as registered, with budget pairs where a port cannot be, and ``scripts/boundary.py`` adds up both sides of every unit boundary through the synthesized glue (``implementation.rst``, Unit boundaries). Earlier the SDC gave every unit 600 ps of output delay, which let a path between two units take about 4.6 ns (design-review finding R18). On the netlists of commit d30ff0d every timed boundary fits its 2,800 ps, but the check fails, because ``aly_qr``, ``aly_mmse``, ``aly_white`` and ``aly_kb`` of the large build and ``aly_mmse`` and ``aly_kb`` of the small build had no netlist yet. Their boundaries are unchecked, and their outputs have not been timed against the new 2,400 ps output delay. Every other unit that finished meets the clock with the new SDC. The large build's ``aly_mmse`` met it with the earlier 600 ps output delay (+240 ps, measured before its Cholesky hold, FIFO packing and step split, as ``implementation.rst`` states).
+     - Not shown for the large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb``. Every unit of both builds was synthesized from commit e8ae259, whose unit RTL is that of this commit, and every unit that finished meets 3.0 ns at the slow corner with the current SDC, the worst being the small ``aly_qr`` at +30.0 ps (``implementation.rst``, Results). The three large units were still in ABC after about three hours on a machine shared with the other runs, so this is their second synthesis without a result on the current RTL. Their best figures are from older RTL: ``aly_mmse`` +240 ps with the earlier SDC, ``aly_qr`` met the earlier SDC, and ``aly_kb`` −1,639 ps before its level chain was cut. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of these three netlists. The build is synthesized unit by unit, not as one netlist.
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
@@ -124,9 +124,9 @@ Weaknesses
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
-     - Every synthesis and boundary figure comes from netlists of commit d30ff0d. The netlist reset check and the power report were run on the netlists of commit e8ae259. Since then the K-best levels have their own phases, the stream merges of the glue in front of ``aly_qr`` and ``aly_lin`` were replaced by the segment merges (``aly_mix_lead``, ``aly_mix_follow``), ``aly_wr`` keeps per-job write state and ``aly_white`` has a deeper channel FIFO. Their timing and the boundaries they touch are therefore not known for the current RTL.
+     - None of the synthesis, boundary, reset-check or power figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb`` on this RTL is not known (see make synth timing).
    * - synthesis runs stopped
-     - The runs of ``aly_mmse`` and ``aly_qr`` of the large build, ``aly_mmse`` of the small build, and one ``aly_kb`` engine of the large build (on the RTL with the cut level chain) were stopped unfinished after 1.5 to 2.5 hours, while they were still mapping submodules with ABC on a machine shared with seven other builds. They have no netlist, so their timing with the new SDC, their boundaries, their reset check and their power are not known. The small build's ``aly_kb_array`` was not started.
+     - The large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb`` have no netlist of the current RTL. Their runs on commit e8ae259 started with the others and were still mapping kept submodules in ABC when the results were taken, after about three hours on two cores each. The earlier runs on commit d30ff0d were stopped unfinished after 1.5 to 2.5 hours. Their boundaries in the large build, their reset check and their power are therefore not known.
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
@@ -135,5 +135,7 @@ Weaknesses
      - The large ``aly_pm`` misses setup at the slow corner by 16.6 ps after detailed route (−39.9 ps after CTS) on its ``unit_gate_open`` outputs. Their 300 ps budget is referred to the ideal clock, and the launching flop sees 164 ps of clock insertion delay. The receiving units see the same kind of delay, so the connection closes once the clock tree of ``aly_top`` is balanced, but the unit fails against its own SDC, which has not been changed.
    * - router memory of aly_cfg
      - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen.
+   * - area waste not yet removed
+     - The area account (``implementation.rst``, Area account) found waste in the K-best level stages and measured three changes that take level 7 of the large engine and its expansion from 121,707 to 91,692 generic cells, with bit-exact lists and unchanged rate in the engine's unit tests. They are not in this RTL, because the engine is signed off on the unchanged RTL and the changes have not been synthesized. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule are missing, because its three largest units did not finish synthesis.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
