@@ -4234,7 +4234,12 @@ state of the other six contexts. The proof reads the checker with
 ``ALY_FORMAL`` defined, which leaves out the assertions that Yosys cannot
 read, and it strengthens the induction with the checker's state lemmas
 (``a_input_state`` to ``a_stream_state``, listed in ``units/aly_wr.rst``).
-Every lemma is also checked in every simulation that binds the checker.
+The lemmas are not checked in simulation. With them enabled, most top-level
+tests of both builds stopped on ``a_input_state`` to ``a_stream_state``
+(for example ``job_field_corners`` seed 1 of the small build at cycle 980),
+so they do not hold for every input ``aly_wr`` sees in the block, and they
+are read only with ``ALY_FORMAL`` defined. Which lemma is wrong, or which
+assumption of the harness the block breaks, has not been traced.
 
 The environment is assumed to behave as follows:
 
@@ -4255,8 +4260,8 @@ depth 2. The induction runs so far either ended on a lemma or on
 exclude, or were stopped undecided (see ``known_issues.rst``). The cover
 task has not been run.
 
-``dv/tb/wr/run.sh`` checks the lemmas and the rest of ``aly_wr_checker`` in
-simulation. It builds ``aly_wr`` of the large build with the checker bound
+``dv/tb/wr/run.sh`` checks the rest of ``aly_wr_checker`` in simulation
+(and checked the lemmas before they were fenced). It builds ``aly_wr`` of the large build with the checker bound
 and a random testbench (``dv/tb/wr/tb_wr_top.sv``), then runs the seeds you
 name (1 and 2 by default). Each run sends 400 jobs in two contexts, whose
 symbols interleave at symbol ends, with 1 to 4 layers, one or two

@@ -396,7 +396,9 @@ for every byte the write order proof of ``dv/formal/wr_order``, described
 in the Formal proofs section of ``verification.rst``.
 
 The checker also holds the state lemmas that the unbounded proof of
-``dv/formal/wr_stream`` needs, and every simulation checks them as well.
+``dv/formal/wr_stream`` needs. They are read only with ``ALY_FORMAL``
+defined, because they fail in the top-level tests, so none of them is
+known to be an invariant of the unit.
 They follow each beat from the packer to the W channel by a copy, per beat
 buffer entry, of the beat's context, beat address and index in its burst.
 
