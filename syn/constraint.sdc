@@ -79,16 +79,18 @@ lappend port_budgets {*}{
 # and the stream fork passes them to aly_rd (and the merges to aly_white)
 # without a flop.
 lappend port_budgets {*}{
-  aly_qr rd_qr_re_ready output 1600
-  aly_rd rd_re_ready input 1400
-  aly_white white_qr_re_ready input 1400
+  aly_qr rd_qr_re_ready output 1450
+  aly_rd rd_re_ready input 1550
+  aly_white white_qr_re_ready input 1550
   aly_qr rd_qr_chan_ready output 1900
   aly_rd rd_chan_ready input 1100
   aly_white white_qr_chan_ready input 1100
 }
 
 # aly_mmse decodes its input readies from the offered item as well, and the
-# fork joins them with those of aly_qr, so they take the same pairs.
+# fork joins them with those of aly_qr. Its output delays are at least those
+# of aly_qr, so each sum with the input delay of aly_rd is at least the
+# period.
 lappend port_budgets {*}{
   aly_mmse rd_mmse_re_ready output 1600
   aly_mmse rd_mmse_chan_ready output 1900
@@ -143,6 +145,8 @@ lappend port_budgets {*}{
   aly_pm unit_busy[9] input 1100
   aly_mmse busy output 1900
   aly_pm unit_busy[1] input 1100
+  aly_qr busy output 1900
+  aly_pm unit_busy[2] input 1100
   aly_rd rd_cfg_credit_take_valid output 1900
   aly_cfg rd_cfg_credit_take_valid input 1100
 }
