@@ -50,8 +50,9 @@ set port_budgets {}
 # The ready from aly_wr passes aly_llr and the collector without a flop on
 # its way to the engines and the dispatcher, the dispatcher decodes its
 # ready to aly_qr from the offered item, and the readies of aly_rd and
-# aly_lin are decoded from several flops. Every driver of these readies
-# therefore gets more than 500 ps.
+# aly_lin are decoded from several flops, as is the ready of each engine to
+# the dispatcher. Every driver of these readies therefore gets more than
+# 500 ps.
 lappend port_budgets {*}{
   aly_wr llr_wr_ready output 2100
   aly_llr llr_wr_ready input 900
@@ -64,6 +65,8 @@ lappend port_budgets {*}{
   aly_kb_dispatch disp_coll_order_ready input 1700
   aly_kb_collect disp_coll_bypass_ready output 1300
   aly_kb_dispatch disp_coll_bypass_ready input 1700
+  aly_kb disp_kb_ready output 2200
+  aly_kb_dispatch disp_kb_ready* input 800
   aly_kb_dispatch qr_disp_ready output 1700
   aly_kb_array qr_disp_ready output 1700
   aly_qr qr_disp_ready input 1300
