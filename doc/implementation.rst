@@ -362,7 +362,7 @@ The check was run on the netlists that ``scripts/synth.sh`` made from
 commit e8ae259, every unit of both builds started together, with the glue
 of each top synthesized from the same commit. The units were then timed
 again with the SDC of the current commit, which adds the pairs of
-``aly_white`` and ``aly_mmse``, by ``ALY_NETLISTS="<runs of e8ae259>"
+``aly_white``, ``aly_mmse``, ``aly_qr`` and ``aly_kb``, by ``ALY_NETLISTS="<runs of e8ae259>"
 scripts/synth.sh <build> <work> <units>``, and the boundaries checked with
 ``scripts/boundary.py <build> <work> <runs of e8ae259> <glue run>``. The
 RTL is that of the current commit, because no file of ``rtl/large.f`` or
@@ -407,9 +407,9 @@ each its worst path ends at a port, as the budget intends:
      - +68.7
      - ``busy`` (large), ``lin_disp_item`` (small)
    * - ``aly_qr``
-     - not finished
-     - +30.0
-     - ``busy`` (small)
+     - +49.8
+     - +80.7
+     - ``busy``
    * - ``aly_mmse``
      - not finished
      - +103.9
@@ -431,9 +431,9 @@ each its worst path ends at a port, as the budget intends:
      - +210.2
      - ``array_llr_ready`` to the collector's readies
    * - ``aly_kb``
-     - not finished
-     - +49.6
-     - ``gate_open`` to ``disp_kb_ready`` (small)
+     - +72.2
+     - +52.2
+     - ``occupancy_q`` to ``busy`` (large), ``gate_open`` to ``disp_kb_ready`` (small)
 
 Before the pairs of ``aly_white`` and ``aly_mmse`` were added, the large
 ``aly_white`` missed by 340.7 ps and the small ``aly_mmse`` by 485.5 ps, on
@@ -445,9 +445,10 @@ pair, as the readies of ``aly_qr`` and ``aly_idft`` already did.
 
 The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
 ``aly_top_small`` 49 cells (5 µm²). In the small build all 98 connections
-fit, and the check passes with the worst at 2,127.8 ps. The large build's check fails, because its
-``aly_mmse``, ``aly_qr`` and ``aly_kb`` had no netlist yet. The
-worst connections of the small build were:
+fit, and the check passes with the worst at 2,127.8 ps. The sums do not
+depend on the budget pairs, which set only each unit's own slack. The
+large build's check fails, because its ``aly_mmse`` has no netlist.
+The worst connections of the small build were:
 
 .. list-table::
    :header-rows: 1
@@ -675,13 +676,13 @@ unit is that of the current commit (see Boundary check).
      -
    * - ``aly_qr``
      - large
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
+     - 1,095,805
+     - 140,472
+     - 40,799
+     - 71
+     - 276
+     - +49.8
+     - 181
    * - ``aly_kb_dispatch``
      - large
      - 24,589
@@ -702,13 +703,13 @@ unit is that of the current commit (see Boundary check).
      - 0
    * - ``aly_kb``
      - large
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
+     - 1,354,657
+     - 188,678
+     - 125,930
+     - 66
+     - 232
+     - +72.2
+     - 203
    * - ``aly_cfg``
      - small
      - 12,479
@@ -779,7 +780,7 @@ unit is that of the current commit (see Boundary check).
      - 16,082
      - 53
      - 62
-     - +30.0
+     - +80.7
      - 53
    * - ``aly_kb_dispatch``
      - small
@@ -806,20 +807,28 @@ unit is that of the current commit (see Boundary check).
      - 40,509
      - 26
      - 88
-     - +49.6
+     - +52.2
      - 83
 
 
-The large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb`` were still being
-mapped by ABC, one kept submodule at a time, when these results were taken,
-so their timing with the current RTL is not known. Their earlier runs on
-older RTL met the clock (``aly_mmse`` +240 ps and ``aly_qr`` with the
-earlier SDC) or missed it before the level chain was cut (``aly_kb``).
-``known_issues.rst`` lists them.
+The large build's ``aly_mmse`` was still being mapped by ABC, one kept
+submodule at a time, when these results were taken (after 3.5 hours, in
+its seventh submodule), so its timing with the current RTL is not known.
+Its run on older RTL met the clock with +240 ps and the earlier SDC.
+``known_issues.rst`` lists it.
+
+Three units first missed on ports that the SDC still budgeted as
+registered: the large ``aly_qr`` on ``busy`` (−172.6 ps) and on
+``rd_qr_re_ready`` from a flop of its rotator (−95.0 ps), and the large
+engine on ``disp_kb_ready`` from its freeze flop (−103.7 ps). Each now has
+a budget pair, and the ready of ``aly_qr`` takes 150 ps from the input
+delay of ``aly_rd``. Inside the units the worst paths keep a wide margin:
++351.6 ps in step 0 of the large ``aly_qr`` and +570.8 ps in level 1 of the
+large engine.
 
 Before its level chain was cut, one K-best engine of the large build
-missed the clock by 1,639 ps, on one combinational chain through all eight
-levels: a level launched a slot only when the next level reported a free
+missed the clock by 1,639 ps (commit d30ff0d and earlier), on one
+combinational chain through all eight levels: a level launched a slot only when the next level reported a free
 store, and that report counted a store freed by a list launched in the
 same cycle. Each level now runs one phase ahead of the level above it and
 reports a free store from registered state only (``units/aly_kb.rst``).

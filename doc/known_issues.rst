@@ -37,7 +37,7 @@ Targets
    * - 2, LTE-A 4 × 1,200 DFT-spread beside a full-band CP-OFDM carrier at G = 2
      - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
-     - Not shown for the large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb``. Every unit of both builds was synthesized from commit e8ae259, whose unit RTL is that of this commit, and every unit that finished meets 3.0 ns at the slow corner with the current SDC, the worst being the small ``aly_qr`` at +30.0 ps (``implementation.rst``, Results). The three large units were still in ABC after about three hours on a machine shared with the other runs, so this is their second synthesis without a result on the current RTL. Their best figures are from older RTL: ``aly_mmse`` +240 ps with the earlier SDC, ``aly_qr`` met the earlier SDC, and ``aly_kb`` −1,639 ps before its level chain was cut. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of these three netlists. The build is synthesized unit by unit, not as one netlist.
+     - Not shown for the large build's ``aly_mmse``. Every unit of both builds was synthesized from commit e8ae259, whose unit RTL is that of this commit, and every unit that finished meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results). The large engine, which missed by 1,639 ps before its level chain was cut, now meets with +72.2 ps at its ports and +570.8 ps inside. The large ``aly_mmse`` was still in ABC after 3.5 hours on two cores, so this is its second synthesis without a result on the current RTL. Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` netlist. The build is synthesized unit by unit, not as one netlist.
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
@@ -124,9 +124,9 @@ Weaknesses
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
-     - None of the synthesis, boundary, reset-check or power figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb`` on this RTL is not known (see make synth timing).
+     - None of the synthesis, boundary, reset-check or power figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
    * - synthesis runs stopped
-     - The large build's ``aly_mmse``, ``aly_qr`` and ``aly_kb`` have no netlist of the current RTL. Their runs on commit e8ae259 started with the others and were still mapping kept submodules in ABC when the results were taken, after about three hours on two cores each. The earlier runs on commit d30ff0d were stopped unfinished after 1.5 to 2.5 hours. Their boundaries in the large build, their reset check and their power are therefore not known.
+     - The large build's ``aly_mmse`` has no netlist of the current RTL. Its run on commit e8ae259 started with the others and was still mapping its seventh kept submodule in ABC after 3.5 hours on two cores, and its run on commit d30ff0d was stopped unfinished after 2.5 hours. Its boundaries in the large build, its reset check and its power are therefore not known.
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
