@@ -71,6 +71,10 @@ for top in "${tops[@]}"; do
   status=0
   while read -r file module; do
     number=$((number + 1))
+    # ALY_AREA_MODULES maps only the modules whose names match it
+    if [ -n "${ALY_AREA_MODULES:-}" ] && ! echo "$module" | grep -qE -- "$ALY_AREA_MODULES"; then
+      continue
+    fi
     echo "area: $top, module $number of $count, $module"
     {
       echo "read_liberty -lib $libs"
@@ -94,9 +98,11 @@ for top in "${tops[@]}"; do
     continue
   fi
 
-  # roll the modules up into the top's submodules, then count the cells
-  # of the largest modules by source line
-  if ! python3 "$root/syn/area_table.py" "$out" "$top" >"$out/account.txt" ||
+  # roll the modules up into the top's submodules, or list the named ones,
+  # then count the cells of the largest modules by source line
+  mode=$top
+  [ -z "${ALY_AREA_MODULES:-}" ] || mode=--list
+  if ! python3 "$root/syn/area_table.py" "$out" "$mode" >"$out/account.txt" ||
     ! python3 "$root/syn/area_lines.py" "$out"/modules/*.gates >"$out/lines.txt"; then
     echo "area: table FAILED for $top"
     failed=$((failed + 1))

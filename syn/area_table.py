@@ -43,6 +43,15 @@ def parse_stat(path):
 def main():
     folder, top = sys.argv[1], sys.argv[2]
     modules = parse_stat(folder + "/stat.txt")
+
+    # only some modules were mapped: list each with its own cells
+    if top == "--list":
+        print("%-72s %10s %9s" % ("module", "cells", "flop_bits"))
+        for name, module in modules.items():
+            cells = sum(count for kind, count in module["cells"].items() if kind.startswith("$_"))
+            flops = sum(count for kind, count in module["cells"].items() if FLOP.match(kind))
+            print("%-72s %10d %9d" % (name, cells, flops))
+        return
     if top not in modules:
         sys.exit("area_table: top %s not in %s/stat.txt" % (top, folder))
 
