@@ -1136,6 +1136,390 @@ groups can ask for the root in the same cycle. Sharing the three
 multipliers inside an ``aly_rsqrt`` would put an operand multiplexer into
 stages that already hold a multiply and an add.
 
+Area account
+~~~~~~~~~~~~
+
+The three largest units are the K-best engine ``aly_kb``, ``aly_mmse`` and
+``aly_qr``. Their area is given per submodule from two sources:
+
+* Generic gates before mapping come from ``syn/area.sh``. It elaborates a
+  unit with the ``read_slang`` flags and build parameters of the census in
+  ``scripts/synth.sh``, keeps every module, maps each module on its own to
+  Yosys generic gates (``synth -noabc``) and adds the modules up the
+  hierarchy. A cell is one gate (AND, OR, XOR, MUX, NOT) or one flop bit,
+  and the RAM macros are counted apart. Because no module is flattened, a
+  constant cannot cross a module boundary. The flow flattens modules below
+  10,000 gate equivalents into their parent, so it can remove more there.
+* Mapped ASAP7 cells and area come from the ``synth_stat.txt`` that
+  ``scripts/synth.sh`` writes with the hierarchy kept above 10,000 gate
+  equivalents. ``syn/area_mapped.py`` adds each kept module into the
+  submodule of the top that holds it. A module below the threshold is
+  counted in its parent.
+
+The generic figures of the large engine come from ``syn/area.sh large
+<work> aly_kb`` at commit 0e40d13, whose RTL is that of commit e8ae259. The
+mapped figures come from ``scripts/synth.sh`` at commit e8ae259, where its
+run had finished.
+
+You run the generic account from the repository root, one unit at a time
+or all three:
+
+.. code-block:: sh
+
+   export FLOW_HOME=<OpenROAD-flow-scripts>/flow
+   syn/area.sh large build_area/large aly_kb aly_mmse aly_qr
+   python3 syn/area_mapped.py <work>/reports/asap7/large_aly_kb/base/synth_stat.txt
+
+Each module is mapped in its own Yosys run, so the memory of a run is that
+of the largest module rather than that of the unit. ``ALY_AREA_MODULES`` maps only the modules whose
+names match the pattern and lists their own cells, which is how a change
+to one module is compared. The script leaves these files in
+``<work>/<top>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``account.txt``
+     - cells, flop bits and macros per submodule, per instance and inside
+       the largest instance of every submodule over a tenth of the unit,
+       then the cell types
+   * - ``lines.txt``
+     - own cells and flops of the 12 largest modules by source line, where
+       the adders of multipliers and sums show as the lines of Yosys
+       ``techmap.v``
+   * - ``stat.txt``, ``stat_width.txt``
+     - Yosys ``stat`` and ``stat -width`` of every module
+   * - ``modules/``
+     - the script and log of every module run
+
+K-best engine
+^^^^^^^^^^^^^
+
+.. list-table:: ``aly_kb``, large build, generic, commit 0e40d13
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - generic cells
+     - share
+     - flop bits
+     - macros
+   * - ``aly_kb_level``
+     - 8
+     - 919,091
+     - 89.2%
+     - 119,165
+     - 60
+   * - ``aly_kb_prep``
+     - 1
+     - 97,156
+     - 9.4%
+     - 4,210
+     - 0
+   * - ``aly_kb_list``
+     - 1
+     - 13,591
+     - 1.3%
+     - 2,511
+     - 6
+   * - own logic
+     - 1
+     - 219
+     - 0.0%
+     - 44
+     - 0
+   * - total
+     -
+     - 1,030,057
+     -
+     - 125,930
+     - 66
+
+The levels grow with their row width, from 56,533 cells (level 0, one
+parent) and 113,952 (level 1) to 130,417 (level 7). Inside level 7 the
+level's own logic holds 82,480 cells and 13,010 flop bits, the expansion
+39,227 and 3,216, the top-two tree 8,700 and 358, and its three RAM
+wrappers hold its 10 macros. Over the whole engine the source modules add
+up as follows:
+
+.. list-table:: ``aly_kb``, large build, generic, by source module
+   :header-rows: 1
+
+   * - module
+     - generic cells
+     - flop bits
+   * - level stage, own logic (parent stores and selection)
+     - 598,297
+     - 93,848
+   * - expansion (``aly_kb_expand``)
+     - 247,465
+     - 20,605
+   * - preparation (``aly_kb_prep``)
+     - 97,156
+     - 4,210
+   * - top-two tree (``aly_kb_merge``)
+     - 69,600
+     - 2,864
+   * - list stage (``aly_kb_list`` and its FIFO)
+     - 13,450
+     - 2,510
+   * - RAM wrappers (level 0 path RAM in flops, macros)
+     - 3,870
+     - 1,849
+
+.. list-table:: ``aly_kb``, small build, mapped, commit e8ae259
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - cells
+     - area (µm²)
+     - share of area
+   * - ``aly_kb_level``
+     - 4
+     - 395,116
+     - 54,871.6
+     - 89.0%
+   * - ``aly_kb_prep``
+     - 1
+     - 33,285
+     - 4,013.5
+     - 6.5%
+   * - ``aly_kb_list``
+     - 1
+     - 10,732
+     - 2,741.4
+     - 4.4%
+   * - own logic
+     - 1
+     - 163
+     - 24.6
+     - 0.0%
+   * - total
+     -
+     - 439,296
+     - 61,651.0
+     -
+
+In the small build's level 3 (15,662.6 µm²), the level's own logic takes
+59.0%, the expansion 24.7%, the top-two tree 7.6% and the two path RAM
+macros 8.8%.
+
+The five largest contributors of the large engine, by the source lines of
+``lines.txt`` summed over levels 1 to 7, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - contributor
+     - generic cells
+     - what it does and why the rate needs it
+   * - expansion pipelines
+     - 247,465
+     - Form the residual of up to two parents per cycle from the
+       interference products, find the nearest point, and square the
+       residuals of the first two children. A level takes two survivors
+       per turn from the level above, so it needs two lanes to keep one
+       vector every K/2 cycles.
+   * - refill of the parent stores
+     - 200,207
+     - Write the next two children of the parents that gave survivors back
+       into their store entry. Both survivors of a turn can need a refill,
+       and the refill must land before the slot's next turn, five cycles
+       later.
+   * - preparation
+     - 97,156
+     - Scale R by the constellation constant (16 multipliers of 20 × 17)
+       and compute the seed distance of every level, once per vector.
+       At K = 4 a vector arrives every 2 cycles.
+   * - turn multiplexer
+     - 87,360
+     - Read the 16 parents of the selecting store of the slot in turn
+       (``child_q[phase][active_store_q[phase]]``), 1,168 bits out of 10
+       stores. The top-two tree compares all of them every cycle.
+   * - parent stores
+     - 84,770
+     - Two stores per slot and five slots, 16 parents of 73 bits each. A
+       slot's selection loop is five cycles, and the second store lets the
+       next vector fill while the previous one selects.
+
+The expansion's write into the stores (81,760 cells) and the top-two trees
+(69,600) come next.
+
+MMSE equalizer
+^^^^^^^^^^^^^^
+
+.. list-table:: ``aly_mmse``, small build, mapped, commit e8ae259
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - cells
+     - area (µm²)
+     - share of area
+   * - ``aly_mmse_apply``
+     - 1
+     - 118,696
+     - 14,617.2
+     - 30.6%
+   * - ``aly_mmse_finish`` (with two ``aly_recip``)
+     - 1
+     - 117,721
+     - 14,095.2
+     - 29.5%
+   * - ``aly_mmse_gram``
+     - 1
+     - 80,908
+     - 9,927.2
+     - 20.8%
+   * - RAM wrappers of the column and result FIFOs
+     - 2
+     - 9,511
+     - 2,566.0
+     - 5.4%
+   * - output FIFO (``aly_fifo``)
+     - 1
+     - 12,634
+     - 1,888.5
+     - 4.0%
+   * - ``aly_rsqrt`` of the steps
+     - 2
+     - 12,452
+     - 1,465.5
+     - 3.1%
+   * - ``aly_mmse_step_scale``
+     - 2
+     - 11,067
+     - 1,283.7
+     - 2.7%
+   * - ``aly_mmse_step_lanes``
+     - 1
+     - 9,498
+     - 1,126.7
+     - 2.4%
+   * - own logic, with the parts of the steps below the threshold
+     - 1
+     - 6,665
+     - 828.4
+     - 1.7%
+   * - total
+     -
+     - 379,152
+     - 47,798.4
+     -
+
+QR decomposition
+^^^^^^^^^^^^^^^^
+
+.. list-table:: ``aly_qr``, small build, mapped, commit e8ae259
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - cells
+     - area (µm²)
+     - share of area
+   * - ``aly_qr_step``, step 0
+     - 1
+     - 147,283
+     - 18,784.3
+     - 48.6%
+   * - ``aly_qr_step``, step 1
+     - 1
+     - 61,681
+     - 8,512.4
+     - 22.0%
+   * - ``aly_qr_rotate``
+     - 1
+     - 61,105
+     - 7,672.9
+     - 19.8%
+   * - result queue RAM
+     - 1
+     - 37
+     - 2,884.5
+     - 7.5%
+   * - own logic
+     - 1
+     - 5,505
+     - 835.6
+     - 2.2%
+   * - total
+     -
+     - 275,611
+     - 38,689.7
+     -
+
+Step 0 of the small build holds its Gram products, accumulators, pivot
+selection and scaling in its own logic (10,416.6 µm²), the update pass in
+``aly_qr_update`` (4,923.5 µm²), its meta FIFO (1,968.8 µm²), its row RAM
+macro (741.8 µm²) and its ``aly_rsqrt`` (733.5 µm²).
+
+Waste
+^^^^^
+
+The account was searched for logic that the rate does not need. The
+candidates and what was found are listed below. Cell counts are generic
+gates of the large build from the account above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - candidate
+     - finding
+     - action
+   * - store write by parent rank (``aly_kb_level``)
+     - Every store entry compared the incoming rank with both expansion
+       lanes and held a two-way multiplexer per bit (81,760 cells in levels
+       1 to 7). Parents arrive in pairs from an even rank, which
+       ``aly_kb_level_checker`` asserts, so parent p only ever comes from
+       lane p mod 2.
+     - removed, see Changes
+   * - refill decision per store entry (``aly_kb_level``)
+     - The choice between the new children and the entry's own second
+       child was made in each of the 10 stores of a slot and rank (200,207
+       cells in levels 1 to 7), although it depends only on the rank.
+     - decided once per rank, see Changes
+   * - squares on full multipliers
+     - 56 squares of 21-bit residual magnitudes in ``aly_kb``, 40 squared
+       norms of 24-bit columns in ``aly_qr`` and 20 squared magnitudes of
+       26-bit entries of V in ``aly_mmse`` use an ``a * a`` multiplier. A
+       squarer adds each cross product once at twice its weight and needs
+       about half the adders.
+     - done in ``aly_kb``, see Changes. Not done in ``aly_qr`` and
+       ``aly_mmse``.
+   * - turn multiplexer (``child_q[phase][active_store_q[phase]]``)
+     - A 10-way read of 1,168 bits per level (87,360 cells in levels 1 to
+       7). The refill of a slot is written on the cycle before its next
+       turn, so a register that pre-selects the store would need the
+       refill forwarded into it. That puts the distance update and the
+       first stage of the top-two tree into one path.
+     - kept
+   * - winner's zigzag state (``child_q[merge_slot][merge_store][rank]``)
+     - Two reads of 13 bits from 160 entries per level (20,293 cells in
+       levels 1 to 7). Carrying the zigzag state through the top-two tree
+       widens every candidate of the tree by 13 bits instead.
+     - kept
+   * - products by a PAM value (``row_terms``, ``child_resid``)
+     - 120 products of 24 × 5 bits in the large engine. With five partial
+       products they are already close to shift-and-add, which only saves
+       the row of the least significant bit for odd values.
+     - kept
+   * - meta FIFO of every ``aly_qr`` step
+     - Each step queues the full ``qr_meta_t`` (all rows of R for four
+       layers, also in the small build), 14,238 cells and 1,968.8 µm² per
+       step in the small build. A step needs only the rows of the steps
+       before it, and the kept hierarchy stops synthesis from removing the
+       others.
+     - not changed, because a change to ``aly_qr`` needs its unit tests on
+       both builds, which were not run
+   * - second path RAM of a level
+     - Two copies of the path RAM let a level read both winners' paths in
+       one cycle. They are macros, not flops.
+     - kept
+
 Open issues
 ~~~~~~~~~~~
 
