@@ -84,6 +84,12 @@ module aly_kb_level
     return path_addr_t'((((32'(slot) << STORE_W) | 32'(store)) << PAIR_W) | (32'(rank) >> 1));
   endfunction
 
+  // Parents arrive in pairs from an even rank, so parent p only ever comes
+  // from lane p mod 2 and its write needs no second source.
+  function automatic logic pair_match(rank_t rank, int unsigned parent);
+    return (32'(rank) >> 1) == parent / LANES;
+  endfunction
+
   function automatic kb_path_t path_unpack(logic [WORD_W-1:0] word, logic odd);
     path_word_t half;
     half = (WORD_LANES > 1 && odd) ? word[WORD_W-1-:PATH_W] : word[PATH_W-1:0];
@@ -409,10 +415,8 @@ module aly_kb_level
           end
           if (expand_slot == slot_t'(slot) && expand_store == store_t'(store)) begin
             for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-              for (int unsigned lane = 0; lane < LANES; lane++) begin
-                if (expand_lane_valid[lane] && 32'(expand_rank) + lane == parent) begin
-                  loaded_q[slot][store][parent] <= 1'b1;
-                end
+              if (expand_lane_valid[parent%LANES] && pair_match(expand_rank, parent)) begin
+                loaded_q[slot][store][parent] <= 1'b1;
               end
             end
             if (expand_done) begin
@@ -567,10 +571,8 @@ module aly_kb_level
           info_q[slot][store].kbest <= expand_kbest;
         end
         for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-          for (int unsigned lane = 0; lane < LANES; lane++) begin
-            if (hit && expand_lane_valid[lane] && 32'(expand_rank) + lane == parent) begin
-              child_q[slot][store][parent] <= expand_child[lane];
-            end
+          if (hit && expand_lane_valid[parent%LANES] && pair_match(expand_rank, parent)) begin
+            child_q[slot][store][parent] <= expand_child[parent%LANES];
           end
           if (here && update_first_q[1] == rank_t'(parent)) begin
             if (update_same_q[1]) begin
