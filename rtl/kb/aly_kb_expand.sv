@@ -266,8 +266,8 @@ module aly_kb_expand
         second_mag = resid_magnitude(second_resid_q[lane]);
         first_big_q[lane] <= first_mag[MAG_W];
         second_big_q[lane] <= second_mag[MAG_W];
-        first_square_q[lane] <= first_mag[MAG_W-1:0] * first_mag[MAG_W-1:0];
-        second_square_q[lane] <= second_mag[MAG_W-1:0] * second_mag[MAG_W-1:0];
+        first_square_q[lane] <= magnitude_square(first_mag[MAG_W-1:0]);
+        second_square_q[lane] <= magnitude_square(second_mag[MAG_W-1:0]);
         second_valid_q[7][lane] <= second_valid_q[6][lane];
         second_symbol_q[7][lane] <= second_symbol_q[6][lane];
         zigzag_q[7][lane] <= zigzag_q[6][lane];

@@ -532,7 +532,7 @@ module aly_kb_level
         unit_symbol_q[lane] <= unit_q[lane].symbol;
         unit_distance_q[lane] <= unit_q[lane].distance;
         unit_big_q[lane] <= magnitude[MAG_W];
-        unit_square_q[lane] <= magnitude[MAG_W-1:0] * magnitude[MAG_W-1:0];
+        unit_square_q[lane] <= magnitude_square(magnitude[MAG_W-1:0]);
       end
     end
   end

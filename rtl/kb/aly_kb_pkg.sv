@@ -193,6 +193,19 @@ package aly_kb_pkg;
     return {1'b0, magnitude[MAG_W-1:0]};
   endfunction
 
+  // Square of a magnitude from the partial products on and above the
+  // diagonal, with each cross product taken once at twice its weight. It
+  // needs about half the adders of a full multiplier.
+  function automatic square_t magnitude_square(logic [MAG_W-1:0] value);
+    square_t sum;
+    sum = '0;
+    for (int unsigned i = 0; i < MAG_W; i++) begin
+      sum = sum + ({SQUARE_W{value[i]}}
+          & ((square_t'(value >> (i + 1)) << (2 * i + 2)) | (square_t'(1) << (2 * i))));
+    end
+    return sum;
+  endfunction
+
   // rounded, saturated square in distance units
   function automatic dist_t square_to_dist(logic big, square_t square);
     logic [SQUARE_W:0] rounded;

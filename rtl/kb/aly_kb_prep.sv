@@ -219,7 +219,7 @@ module aly_kb_prep
         logic [MAG_W:0] magnitude;
         magnitude = resid_magnitude(seed_child_q[level]);
         seed_big_q[level] <= magnitude[MAG_W];
-        seed_square_q[level] <= magnitude[MAG_W-1:0] * magnitude[MAG_W-1:0];
+        seed_square_q[level] <= magnitude_square(magnitude[MAG_W-1:0]);
       end
       if (seed_go[6] && present[6][level]) begin
         seed_delta_q[level] <= square_to_dist(seed_big_q[level], seed_square_q[level]);
