@@ -542,6 +542,26 @@ module aly_kb_level
   // written only while it is not selecting.
   kb_child_t [LANES-1:0] new_child;
 
+  // Decide each parent's refill once, so a store entry only chooses
+  // between it and its own second child.
+  logic [PARENTS-1:0] step_parent;
+  logic [PARENTS-1:0] step_from_new;
+  kb_child_t [PARENTS-1:0] step_second;
+  kb_zigzag_t [PARENTS-1:0] step_zigzag;
+
+  always_comb begin
+    for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+      logic first_hit;
+      logic second_hit;
+      first_hit = update_first_q[1] == rank_t'(parent);
+      second_hit = !update_same_q[1] && update_second_q[1] == rank_t'(parent);
+      step_parent[parent] = first_hit || second_hit;
+      step_from_new[parent] = first_hit && update_same_q[1];
+      step_second[parent] = (first_hit && !update_same_q[1]) ? new_child[0] : new_child[1];
+      step_zigzag[parent] = first_hit ? update_first_zigzag_q[1] : update_second_zigzag_q[1];
+    end
+  end
+
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       new_child[lane].valid = unit_valid_q[lane] && !update_absent_q[1];
@@ -574,19 +594,11 @@ module aly_kb_level
           if (hit && expand_lane_valid[parent%LANES] && pair_match(expand_rank, parent)) begin
             child_q[slot][store][parent] <= expand_child[parent%LANES];
           end
-          if (here && update_first_q[1] == rank_t'(parent)) begin
-            if (update_same_q[1]) begin
-              child_q[slot][store][parent].first  <= new_child[0];
-              child_q[slot][store][parent].second <= new_child[1];
-            end else begin
-              child_q[slot][store][parent].first  <= child_q[slot][store][parent].second;
-              child_q[slot][store][parent].second <= new_child[0];
-            end
-            child_q[slot][store][parent].zigzag <= update_first_zigzag_q[1];
-          end else if (here && !update_same_q[1] && update_second_q[1] == rank_t'(parent)) begin
-            child_q[slot][store][parent].first  <= child_q[slot][store][parent].second;
-            child_q[slot][store][parent].second <= new_child[1];
-            child_q[slot][store][parent].zigzag <= update_second_zigzag_q[1];
+          if (here && step_parent[parent]) begin
+            child_q[slot][store][parent].first <= step_from_new[parent] ? new_child[0]
+                : child_q[slot][store][parent].second;
+            child_q[slot][store][parent].second <= step_second[parent];
+            child_q[slot][store][parent].zigzag <= step_zigzag[parent];
           end
         end
       end
