@@ -201,7 +201,7 @@ package aly_kb_pkg;
     sum = '0;
     for (int unsigned i = 0; i < MAG_W; i++) begin
       sum = sum + ({SQUARE_W{value[i]}}
-          & ((square_t'(value >> (i + 1)) << (2 * i + 2)) | (square_t'(1) << (2 * i))));
+          & (((square_t'(value) >> (i + 1)) << (2 * i + 2)) | (square_t'(1) << (2 * i))));
     end
     return sum;
   endfunction
