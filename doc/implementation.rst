@@ -1156,11 +1156,6 @@ The three largest units are the K-best engine ``aly_kb``, ``aly_mmse`` and
   submodule of the top that holds it. A module below the threshold is
   counted in its parent.
 
-The generic figures of the large engine come from ``syn/area.sh large
-<work> aly_kb`` at commit 0e40d13, whose RTL is that of commit e8ae259. The
-mapped figures come from ``scripts/synth.sh`` at commit e8ae259, where its
-run had finished.
-
 You run the generic account from the repository root, one unit at a time
 or all three:
 
@@ -1171,10 +1166,10 @@ or all three:
    python3 syn/area_mapped.py <work>/reports/asap7/large_aly_kb/base/synth_stat.txt
 
 Each module is mapped in its own Yosys run, so the memory of a run is that
-of the largest module rather than that of the unit. ``ALY_AREA_MODULES`` maps only the modules whose
-names match the pattern and lists their own cells, which is how a change
-to one module is compared. The script leaves these files in
-``<work>/<top>``:
+of the largest module rather than that of the unit. ``ALY_AREA_MODULES``
+maps only the modules whose names match the pattern and lists their own
+cells, which is how a change to one module is compared. The script leaves
+these files in ``<work>/<top>``:
 
 .. list-table::
    :header-rows: 1
@@ -1193,6 +1188,31 @@ to one module is compared. The script leaves these files in
      - Yosys ``stat`` and ``stat -width`` of every module
    * - ``modules/``
      - the script and log of every module run
+
+The generic figures come from ``syn/area.sh <build> <work> <unit>`` at
+commit 0e40d13, whose RTL is that of commit e8ae259, and the mapped figures
+from ``scripts/synth.sh`` at commit e8ae259. The following were run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - large build
+     - small build
+   * - ``aly_kb``
+     - generic
+     - mapped
+   * - ``aly_mmse``
+     - not run
+     - generic and mapped
+   * - ``aly_qr``
+     - not run
+     - generic and mapped
+
+The large build's mapped figures were not available, because its
+synthesis of e8ae259 had not finished when the account was written. The
+generic runs marked not run were left out for lack of time on the shared
+machine.
 
 K-best engine
 ^^^^^^^^^^^^^
@@ -1307,8 +1327,11 @@ In the small build's level 3 (15,662.6 µm²), the level's own logic takes
 59.0%, the expansion 24.7%, the top-two tree 7.6% and the two path RAM
 macros 8.8%.
 
-The five largest contributors of the large engine, by the source lines of
-``lines.txt`` summed over levels 1 to 7, are:
+The five largest contributors of the large engine are listed below. The
+expansion and the preparation are whole modules. The other rows are source
+lines of the level stages in ``lines.txt``, summed over levels 1 to 7,
+because level 0 with its single parent is not among the 12 largest
+modules there.
 
 .. list-table::
    :header-rows: 1
@@ -1350,6 +1373,64 @@ The expansion's write into the stores (81,760 cells) and the top-two trees
 
 MMSE equalizer
 ^^^^^^^^^^^^^^
+
+.. list-table:: ``aly_mmse``, small build, generic, commit 0e40d13
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - generic cells
+     - share
+     - flop bits
+     - macros
+   * - ``aly_mmse_finish`` (with two ``aly_recip``)
+     - 1
+     - 125,107
+     - 33.2%
+     - 2,388
+     - 0
+   * - ``aly_mmse_apply``
+     - 1
+     - 121,058
+     - 32.1%
+     - 4,249
+     - 0
+   * - ``aly_mmse_gram``
+     - 1
+     - 85,980
+     - 22.8%
+     - 2,550
+     - 0
+   * - ``aly_mmse_step``
+     - 2
+     - 33,676
+     - 8.9%
+     - 1,350
+     - 0
+   * - output FIFO (``aly_fifo``)
+     - 1
+     - 4,890
+     - 1.3%
+     - 2,578
+     - 0
+   * - column and result FIFOs (``aly_fifo_ram``)
+     - 2
+     - 3,963
+     - 1.1%
+     - 2,060
+     - 14
+   * - own logic
+     - 1
+     - 2,366
+     - 0.6%
+     - 289
+     - 0
+   * - total
+     -
+     - 377,040
+     -
+     - 15,464
+     - 14
 
 .. list-table:: ``aly_mmse``, small build, mapped, commit e8ae259
    :header-rows: 1
@@ -1410,8 +1491,92 @@ MMSE equalizer
      - 47,798.4
      -
 
+In ``aly_mmse_finish``, ``aly_mmse_apply`` and ``aly_mmse_gram`` about
+four fifths of the generic cells are the adders of multipliers and sums
+(``lines.txt``). The unit is a multiplier datapath, and its five largest
+contributors are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - contributor
+     - what it does and why the rate needs it
+   * - weights and gain (``aly_mmse_finish``)
+     - Forms B = H̃ V at one antenna pair per cycle, the squared magnitudes
+       of V for the diagonal of G^−1 and the gain through ``aly_recip``.
+       A group arrives every 6 cycles, so B must be finished within that
+       interval.
+   * - equalization (``aly_mmse_apply``)
+     - Forms u = B^H ỹ over half the antennas per cycle and x̂ = V u. One
+       RE arrives every 2 cycles.
+   * - Gram matrix (``aly_mmse_gram``)
+     - Two inner-product units form G = H̃^H H̃ + I from the column
+       registers within the 6-cycle group interval.
+   * - Cholesky steps (``aly_mmse_step``)
+     - One step per layer with its own ``aly_rsqrt``. Their multipliers
+       are already shared over the group interval (see Multipliers).
+   * - output and column FIFOs
+     - Hold equalized items and the channel columns of groups in flight.
+       The large build places the column FIFO in register-file macros.
+
 QR decomposition
 ^^^^^^^^^^^^^^^^
+
+.. list-table:: ``aly_qr``, small build, generic, commit 0e40d13
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - generic cells
+     - share
+     - flop bits
+     - macros
+   * - ``aly_qr_step``, step 0
+     - 1
+     - 147,519
+     - 57.6%
+     - 6,080
+     - 9
+   * - ``aly_qr_rotate``
+     - 1
+     - 53,705
+     - 21.0%
+     - 4,435
+     - 0
+   * - ``aly_qr_step``, step 1
+     - 1
+     - 52,603
+     - 20.5%
+     - 4,818
+     - 9
+   * - ``aly_qr_front``
+     - 1
+     - 1,544
+     - 0.6%
+     - 810
+     - 0
+   * - ``aly_qr_result``
+     - 1
+     - 767
+     - 0.3%
+     - 448
+     - 35
+   * - own logic
+     - 1
+     - 6
+     - 0.0%
+     - 1
+     - 0
+   * - total
+     -
+     - 256,144
+     -
+     - 16,592
+     - 53
+
+Inside step 0, the step's own logic holds 91,906 generic cells, the update
+pass 45,177, ``aly_rsqrt`` 5,680 and the meta FIFO 4,747 with 2,695 flop
+bits.
 
 .. list-table:: ``aly_qr``, small build, mapped, commit e8ae259
    :header-rows: 1
@@ -1455,7 +1620,33 @@ QR decomposition
 Step 0 of the small build holds its Gram products, accumulators, pivot
 selection and scaling in its own logic (10,416.6 µm²), the update pass in
 ``aly_qr_update`` (4,923.5 µm²), its meta FIFO (1,968.8 µm²), its row RAM
-macro (741.8 µm²) and its ``aly_rsqrt`` (733.5 µm²).
+macro (741.8 µm²) and its ``aly_rsqrt`` (733.5 µm²). The five largest
+contributors are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - contributor
+     - what it does and why the rate needs it
+   * - Gram accumulation of the steps
+     - Forms the squared norms of the remaining columns and the Gram entry
+       of every column pair from one beat of two rows per cycle, on
+       24 × 24 multipliers, and accumulates them over the beats. A
+       decomposition arrives every 6 cycles and its beats arrive one per
+       cycle.
+   * - update pass (``aly_qr_update``)
+     - Scales the pivot column into q and subtracts the projections from
+       every remaining column, one beat per cycle, as the beats are
+       replayed.
+   * - rotator (``aly_qr_rotate``)
+     - Forms Q1^H ỹ over half the antennas per cycle. One RE arrives every
+       2 cycles.
+   * - result queue
+     - Holds finished groups until their REs are rotated, 1,573 bits per
+       entry in register-file macros.
+   * - meta FIFOs of the steps
+     - Carry the per-decomposition state (``qr_meta_t``) past the row
+       buffer, four entries deep, 1,968.8 µm² per step in the small build.
 
 Waste
 ^^^^^
@@ -1499,7 +1690,7 @@ gates of the large build from the account above.
      - kept
    * - winner's zigzag state (``child_q[merge_slot][merge_store][rank]``)
      - Two reads of 13 bits from 160 entries per level (20,293 cells in
-       levels 1 to 7). Carrying the zigzag state through the top-two tree
+       levels 1 to 7, by source line). Carrying the zigzag state through the top-two tree
        widens every candidate of the tree by 13 bits instead.
      - kept
    * - products by a PAM value (``row_terms``, ``child_resid``)
@@ -1519,6 +1710,98 @@ gates of the large build from the account above.
      - Two copies of the path RAM let a level read both winners' paths in
        one cycle. They are macros, not flops.
      - kept
+
+Changes
+^^^^^^^
+
+Three changes remove the waste found in the level stages of ``aly_kb``.
+Each is its own commit, and none changes a product, a rounding, a
+comparison or the cycle of any register load, so the lists stay bit-exact
+and the rate is unchanged:
+
+* Commit 1fab9d7 writes parent p of a store only from lane p mod 2 of the
+  expansion, when the rank of the pair is p with its lowest bit cleared.
+  It relies on the pair rule that ``aly_kb_level_checker`` asserts.
+* Commit f4e332c squares the residual magnitudes of the expansion, the
+  selection loop and the seed path with ``magnitude_square`` of
+  ``aly_kb_pkg``, a squarer that adds each cross product once at twice its
+  weight, in place of ``a * a``.
+* Commit 6915444 decides once per parent rank whether a refilled entry
+  takes the new children or its own second child, which second child it
+  takes and which zigzag state, so a store entry only chooses between that
+  result and its old value.
+
+Commit 59f1dc3 then extends the squarer's operand before its shift, which
+Verilator lint asks for. The sum is the same for every input.
+
+The figures are generic gates of level 7 of the large engine, the largest
+level, and of its expansion. They were made with
+
+.. code-block:: sh
+
+   ALY_AREA_MODULES='g_level\[7\]\.u_level$|g_level\[7\]\.u_level\.u_expand' \
+     syn/area.sh large <work> aly_kb
+
+on the RTL of each commit, and the figures before the first change are
+those of the account above.
+
+.. list-table:: level 7 of the large engine, generic cells
+   :header-rows: 1
+
+   * - RTL
+     - level, own logic
+     - expansion
+     - flop bits, level and expansion
+   * - before (0e40d13)
+     - 82,480
+     - 39,227
+     - 16,226
+   * - 1fab9d7, one lane per parent
+     - 70,217
+     - 39,227
+     - 16,226
+   * - f4e332c, squarer
+     - 68,101
+     - 34,879
+     - 16,226
+   * - 6915444, refill decided per rank
+     - 56,813
+     - 34,879
+     - 16,226
+
+Together the three changes take level 7 and its expansion from 121,707 to
+91,692 generic cells (25% less) with the same flop bits. The other levels
+carry the same store logic and squarers, and the preparation has eight
+more squarers, but the whole engine was not mapped again.
+
+The unit tests of the engine were run on commit 6915444, which holds all
+three changes, with ``dv/tb/run_unit_tests.sh kb``. It builds the engine
+with the parameters of both builds and runs its 8 tests on 17 seeds in all
+on the large build and on 10 on the small build. All 27 runs passed, and
+no list differed from the model. ``kb_throughput`` measured the rates below, the same as before the
+changes (see ``units/aly_kb.rst``). The same command on commit 59f1dc3
+gave the same results. Commits 1fab9d7 and f4e332c were not tested on
+their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - K = 4
+     - K = 8
+     - K = 16
+   * - large, 4 layers
+     - 2.000
+     - 4.000
+     - 8.000
+   * - small, 2 layers
+     - 2.000
+     - 4.000
+     -
+
+The figures are cycles per list out. The checker property that the first
+change relies on (pairs from an even rank with lane 0 valid) held in every
+test above.
 
 Open issues
 ~~~~~~~~~~~
