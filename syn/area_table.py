@@ -108,9 +108,10 @@ def main():
     # tenth of the unit
     largest = {}
     for sub in modules[top]["subs"]:
-        if modules[sub]["subs"] and totals(sub)[0] > totals(largest.get(base(sub), sub))[0] - 1:
-            if base(sub) not in largest or totals(sub)[0] > totals(largest[base(sub)])[0]:
-                largest[base(sub)] = sub
+        if not modules[sub]["subs"]:
+            continue
+        if base(sub) not in largest or totals(sub)[0] > totals(largest[base(sub)])[0]:
+            largest[base(sub)] = sub
     for sub in sorted(largest.values(), key=lambda name: -totals(name)[0]):
         group = sum(count * totals(name)[0] for name, count in modules[top]["subs"].items() if base(name) == base(sub))
         if group * 10 < whole[0]:
