@@ -28,7 +28,7 @@ def parse_stat(path):
                 section = "cells"
             elif fields[1] == "submodules":
                 section = "subs"
-            elif section and line.startswith("    ") and re.match(r"^\s+\d+\s{3}\S", line):
+            elif section and re.match(r"^\s+\d+\s{3}\S", line):
                 modules[name][section][fields[1]] += int(fields[0])
             else:
                 section = None
