@@ -1203,7 +1203,7 @@ from ``scripts/synth.sh`` at commit e8ae259. The following were run:
      - generic
      - mapped
    * - ``aly_mmse``
-     - not run
+     - generic
      - generic and mapped
    * - ``aly_qr``
      - not run
@@ -1374,6 +1374,67 @@ The expansion's write into the stores (81,760 cells) and the top-two trees
 MMSE equalizer
 ^^^^^^^^^^^^^^
 
+.. list-table:: ``aly_mmse``, large build, generic, commit 0e40d13
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - generic cells
+     - share
+     - flop bits
+     - macros
+   * - ``aly_mmse_apply``
+     - 1
+     - 441,647
+     - 31.3%
+     - 12,995
+     - 0
+   * - ``aly_mmse_finish`` (with four ``aly_recip``)
+     - 1
+     - 400,797
+     - 28.4%
+     - 7,665
+     - 0
+   * - ``aly_mmse_ginv``
+     - 1
+     - 205,716
+     - 14.6%
+     - 903
+     - 0
+   * - ``aly_mmse_step``
+     - 4
+     - 176,332
+     - 12.5%
+     - 7,614
+     - 0
+   * - ``aly_mmse_gram``
+     - 1
+     - 174,044
+     - 12.3%
+     - 5,748
+     - 0
+   * - FIFOs (``aly_fifo``, ``aly_fifo_ram``)
+     - 7
+     - 7,539
+     - 0.5%
+     - 3,896
+     - 84
+   * - own logic
+     - 1
+     - 4,608
+     - 0.3%
+     - 418
+     - 0
+   * - total
+     -
+     - 1,410,683
+     -
+     - 39,239
+     - 84
+
+The four Cholesky steps hold 63,903, 55,238, 42,225 and 14,966 generic
+cells. In step 0 the shared update lanes take 38,728 of them.
+
 .. list-table:: ``aly_mmse``, small build, generic, commit 0e40d13
    :header-rows: 1
 
@@ -1491,33 +1552,34 @@ MMSE equalizer
      - 47,798.4
      -
 
-In ``aly_mmse_finish``, ``aly_mmse_apply`` and ``aly_mmse_gram`` about
-four fifths of the generic cells are the adders of multipliers and sums
-(``lines.txt``). The unit is a multiplier datapath, and its five largest
-contributors are:
+In ``aly_mmse_finish``, ``aly_mmse_apply`` and ``aly_mmse_gram`` of the
+small build about four fifths of the generic cells are the adders of
+multipliers and sums (``lines.txt``). The unit is a multiplier datapath,
+and its five largest contributors in the large build are:
 
 .. list-table::
    :header-rows: 1
 
    * - contributor
      - what it does and why the rate needs it
+   * - equalization (``aly_mmse_apply``)
+     - Forms u = B^H ỹ over half the antennas per cycle and x̂ = V u. One
+       RE arrives every 2 cycles.
    * - weights and gain (``aly_mmse_finish``)
      - Forms B = H̃ V at one antenna pair per cycle, the squared magnitudes
        of V for the diagonal of G^−1 and the gain through ``aly_recip``.
        A group arrives every 6 cycles, so B must be finished within that
        interval.
-   * - equalization (``aly_mmse_apply``)
-     - Forms u = B^H ỹ over half the antennas per cycle and x̂ = V u. One
-       RE arrives every 2 cycles.
-   * - Gram matrix (``aly_mmse_gram``)
-     - Two inner-product units form G = H̃^H H̃ + I from the column
-       registers within the 6-cycle group interval.
+   * - group inverse (``aly_mmse_ginv``, ``DFTS_EN`` only)
+     - Forms the entries of G^−1 above the diagonal for each DFT-spread
+       group, which ``aly_white`` needs, within the 6-cycle group
+       interval.
    * - Cholesky steps (``aly_mmse_step``)
      - One step per layer with its own ``aly_rsqrt``. Their multipliers
        are already shared over the group interval (see Multipliers).
-   * - output and column FIFOs
-     - Hold equalized items and the channel columns of groups in flight.
-       The large build places the column FIFO in register-file macros.
+   * - Gram matrix (``aly_mmse_gram``)
+     - Two inner-product units form G = H̃^H H̃ + I from the column
+       registers within the 6-cycle group interval.
 
 QR decomposition
 ^^^^^^^^^^^^^^^^
