@@ -1206,12 +1206,12 @@ from ``scripts/synth.sh`` at commit e8ae259. The following were run:
      - generic
      - generic and mapped
    * - ``aly_qr``
-     - not run
+     - generic
      - generic and mapped
 
 The large build's mapped figures were not available, because its
 synthesis of e8ae259 had not finished when the account was written. The
-generic runs marked not run were left out for lack of time on the shared
+small build's ``aly_kb`` was not run generic for lack of time on the shared
 machine.
 
 K-best engine
@@ -1583,6 +1583,58 @@ and its five largest contributors in the large build are:
 
 QR decomposition
 ^^^^^^^^^^^^^^^^
+
+.. list-table:: ``aly_qr``, large build, generic, commit 0e40d13
+   :header-rows: 1
+
+   * - submodule
+     - instances
+     - generic cells
+     - share
+     - flop bits
+     - macros
+   * - ``aly_qr_step``
+     - 4
+     - 936,875
+     - 83.1%
+     - 30,945
+     - 36
+   * - ``aly_qr_rotate``
+     - 1
+     - 182,957
+     - 16.2%
+     - 5,631
+     - 0
+   * - ``aly_qr_front``
+     - 1
+     - 5,183
+     - 0.5%
+     - 2,684
+     - 0
+   * - ``aly_qr_result``
+     - 1
+     - 2,806
+     - 0.2%
+     - 1,598
+     - 35
+   * - own logic
+     - 1
+     - 8
+     - 0.0%
+     - 1
+     - 0
+   * - total
+     -
+     - 1,127,829
+     -
+     - 40,859
+     - 71
+
+The four steps hold 453,239, 281,959, 148,301 and 53,376 generic cells,
+because step k works on 4 − k columns and their pairs. In step 0 the
+step's own logic (Gram accumulation, pivot selection and scaling) takes
+340,968 cells, the update pass 101,835, ``aly_rsqrt`` 5,680 and the meta
+FIFO 4,747.
 
 .. list-table:: ``aly_qr``, small build, generic, commit 0e40d13
    :header-rows: 1
