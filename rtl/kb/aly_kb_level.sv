@@ -84,6 +84,12 @@ module aly_kb_level
     return path_addr_t'((((32'(slot) << STORE_W) | 32'(store)) << PAIR_W) | (32'(rank) >> 1));
   endfunction
 
+  // Parents arrive in pairs from an even rank, so parent p only ever comes
+  // from lane p mod 2 and its write needs no second source.
+  function automatic logic pair_match(rank_t rank, int unsigned parent);
+    return (32'(rank) >> 1) == parent / LANES;
+  endfunction
+
   function automatic kb_path_t path_unpack(logic [WORD_W-1:0] word, logic odd);
     path_word_t half;
     half = (WORD_LANES > 1 && odd) ? word[WORD_W-1-:PATH_W] : word[PATH_W-1:0];
@@ -409,10 +415,8 @@ module aly_kb_level
           end
           if (expand_slot == slot_t'(slot) && expand_store == store_t'(store)) begin
             for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-              for (int unsigned lane = 0; lane < LANES; lane++) begin
-                if (expand_lane_valid[lane] && 32'(expand_rank) + lane == parent) begin
-                  loaded_q[slot][store][parent] <= 1'b1;
-                end
+              if (expand_lane_valid[parent%LANES] && pair_match(expand_rank, parent)) begin
+                loaded_q[slot][store][parent] <= 1'b1;
               end
             end
             if (expand_done) begin
@@ -528,7 +532,7 @@ module aly_kb_level
         unit_symbol_q[lane] <= unit_q[lane].symbol;
         unit_distance_q[lane] <= unit_q[lane].distance;
         unit_big_q[lane] <= magnitude[MAG_W];
-        unit_square_q[lane] <= magnitude[MAG_W-1:0] * magnitude[MAG_W-1:0];
+        unit_square_q[lane] <= magnitude_square(magnitude[MAG_W-1:0]);
       end
     end
   end
@@ -537,6 +541,26 @@ module aly_kb_level
   // survivors. Both never hit one store at once, because a store is
   // written only while it is not selecting.
   kb_child_t [LANES-1:0] new_child;
+
+  // Decide each parent's refill once, so a store entry only chooses
+  // between it and its own second child.
+  logic [PARENTS-1:0] step_parent;
+  logic [PARENTS-1:0] step_from_new;
+  kb_child_t [PARENTS-1:0] step_second;
+  kb_zigzag_t [PARENTS-1:0] step_zigzag;
+
+  always_comb begin
+    for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+      logic first_hit;
+      logic second_hit;
+      first_hit = update_first_q[1] == rank_t'(parent);
+      second_hit = !update_same_q[1] && update_second_q[1] == rank_t'(parent);
+      step_parent[parent] = first_hit || second_hit;
+      step_from_new[parent] = first_hit && update_same_q[1];
+      step_second[parent] = (first_hit && !update_same_q[1]) ? new_child[0] : new_child[1];
+      step_zigzag[parent] = first_hit ? update_first_zigzag_q[1] : update_second_zigzag_q[1];
+    end
+  end
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -567,24 +591,14 @@ module aly_kb_level
           info_q[slot][store].kbest <= expand_kbest;
         end
         for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-          for (int unsigned lane = 0; lane < LANES; lane++) begin
-            if (hit && expand_lane_valid[lane] && 32'(expand_rank) + lane == parent) begin
-              child_q[slot][store][parent] <= expand_child[lane];
-            end
+          if (hit && expand_lane_valid[parent%LANES] && pair_match(expand_rank, parent)) begin
+            child_q[slot][store][parent] <= expand_child[parent%LANES];
           end
-          if (here && update_first_q[1] == rank_t'(parent)) begin
-            if (update_same_q[1]) begin
-              child_q[slot][store][parent].first  <= new_child[0];
-              child_q[slot][store][parent].second <= new_child[1];
-            end else begin
-              child_q[slot][store][parent].first  <= child_q[slot][store][parent].second;
-              child_q[slot][store][parent].second <= new_child[0];
-            end
-            child_q[slot][store][parent].zigzag <= update_first_zigzag_q[1];
-          end else if (here && !update_same_q[1] && update_second_q[1] == rank_t'(parent)) begin
-            child_q[slot][store][parent].first  <= child_q[slot][store][parent].second;
-            child_q[slot][store][parent].second <= new_child[1];
-            child_q[slot][store][parent].zigzag <= update_second_zigzag_q[1];
+          if (here && step_parent[parent]) begin
+            child_q[slot][store][parent].first <= step_from_new[parent] ? new_child[0]
+                : child_q[slot][store][parent].second;
+            child_q[slot][store][parent].second <= step_second[parent];
+            child_q[slot][store][parent].zigzag <= step_zigzag[parent];
           end
         end
       end
