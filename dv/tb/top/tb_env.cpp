@@ -495,6 +495,8 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
     reads_.push_back(ReadBurst{
         dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, 0,
         cycle + tb_.uniform(read_latency_min, read_latency_max)});
+    for (auto& hook : read_address_hooks)
+      hook(dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, cycle);
   }
 
   // read data

@@ -127,6 +127,9 @@ class AxiMemory {
   std::function<int(uint32_t burst_address)> write_resp;
   std::vector<std::function<void(uint32_t beat_address, uint64_t cycle)>>
       read_beat_hooks;
+  std::vector<std::function<void(uint32_t burst_address, int beats,
+                                 uint64_t cycle)>>
+      read_address_hooks;
   std::vector<std::function<void(uint32_t burst_address, int beats, int resp,
                                  uint64_t cycle)>>
       write_resp_hooks;

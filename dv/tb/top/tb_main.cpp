@@ -93,6 +93,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"rule_irq_set_wins", tb::test_rule_irq_set_wins},
       {"rule_outputs_registered", tb::test_rule_outputs_registered},
       {"rule_test_en", tb::test_rule_test_en},
+      {"rule_re_read_order", tb::test_rule_re_read_order},
   };
   return table;
 }

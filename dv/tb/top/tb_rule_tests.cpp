@@ -112,6 +112,7 @@ void check_oldest(Tb& tb, Driver& driver) {
 void drop_hooks(Tb& tb) {
   tb.mem.write_resp_hooks.clear();
   tb.mem.read_beat_hooks.clear();
+  tb.mem.read_address_hooks.clear();
   tb.mem.write_address_hooks.clear();
   tb.mem.write_beat_hooks.clear();
   tb.cycle_hooks.clear();
@@ -1279,6 +1280,331 @@ void test_rule_test_en(Tb& tb) {
   printf("RESULT test_en high: ports identical to test_en low for %zu cycles after reset, then "
          "flags%s with test_en low and%s with it high\n",
          first, low.c_str(), high.c_str());
+}
+
+namespace {
+
+// one job's input blocks as the read port sees them
+struct ReadJob {
+  Job job;
+  uint64_t first_credit = 0;  // credit count before its first record, if paced
+  uint32_t records = 0;
+  uint32_t beats_per_symbol = 0;
+  uint32_t re_beats = 0;
+  uint32_t channel_bytes = 0;
+  std::set<uint32_t> issued;  // RE beats taken on AR
+  bool complete() const { return issued.size() == re_beats; }
+};
+
+enum BeatKind { OTHER_BEAT, HEADER_BEAT, CHANNEL_BEAT, RE_BEAT };
+
+struct BeatOf {
+  BeatKind kind = OTHER_BEAT;
+  int symbol = 0;
+  uint32_t last_record = 0;  // job-local index of the beat's last record
+};
+
+BeatOf classify(const Build& build, const ReadJob& read, uint32_t beat) {
+  const uint32_t* d = read.job.desc.data();
+  const uint32_t m = (uint32_t)subcarriers(read.job.spec);
+  const uint32_t record = (uint32_t)build.record_bytes();
+  for (int s = 0; s < read.job.spec.symbols; ++s) {
+    const uint32_t block = d[ALY_DESC_RE_BASE] + s * d[ALY_DESC_RE_STRIDE];
+    if (beat == block) return BeatOf{HEADER_BEAT, s, 0};
+    if (beat > block && beat - block < 32 + m * record) {
+      const uint32_t last = std::min(m - 1, (beat - block) / record - 1);
+      return BeatOf{RE_BEAT, s, s * m + last};
+    }
+    // A block reused through CH_STRIDE 0 counts as symbol 0's.
+    const uint32_t channel = d[ALY_DESC_CH_BASE] + s * d[ALY_DESC_CH_STRIDE];
+    const bool own = s == 0 || d[ALY_DESC_CH_STRIDE] != 0;
+    if (own && beat >= channel && beat - channel < ((read.channel_bytes + 31) & ~31u))
+      return BeatOf{CHANNEL_BEAT, s, 0};
+  }
+  return BeatOf{};
+}
+
+// RE beats of a paced job whose records all fall below a credit count
+uint32_t beats_allowed(const ReadJob& read, uint64_t credit) {
+  const uint32_t m = (uint32_t)subcarriers(read.job.spec);
+  const uint32_t per_beat = m / read.beats_per_symbol;
+  if (credit <= read.first_credit) return 0;
+  const uint64_t records = std::min<uint64_t>(credit - read.first_credit, read.records);
+  return (uint32_t)(records / m * read.beats_per_symbol + records % m / per_beat);
+}
+
+// INPUT_CREDIT writes with the cycle the block took each of them
+struct CreditLog {
+  std::vector<std::pair<uint64_t, uint64_t>> taken;  // cycle, total after it
+  uint64_t total = 0;
+  bool in_flight = false;
+  uint64_t pending_total = 0;
+
+  // credit the block can have used for a request on this cycle
+  uint64_t before(Tb& tb, uint64_t cycle) const {
+    uint64_t credit = 0;
+    for (const auto& write : taken)
+      if (write.first < cycle) credit = write.second;
+    if (in_flight && tb.axil.write_accept_cycle() && tb.axil.write_data_cycle() &&
+        write_taken(tb) < cycle)
+      credit = pending_total;
+    return credit;
+  }
+
+  void give(Tb& tb, uint64_t amount) {
+    pending_total = total + amount;
+    tb.axil.start_write(ALY_REG_INPUT_CREDIT, (uint32_t)amount);
+    in_flight = true;
+    while (tb.axil.write_busy()) tb.step();
+    tb.check(tb.axil.write_resp() == AxilMaster::RESP_OKAY, "INPUT_CREDIT write refused");
+    taken.emplace_back(write_taken(tb), pending_total);
+    total = pending_total;
+    in_flight = false;
+  }
+};
+
+struct OrderCounts {
+  bool holding = false;
+  int re_behind = 0;         // RE beats checked against older jobs
+  int ahead = 0;             // header and channel beats with an older job's RE beats open
+  int ahead_holding = 0;     // the same while a paced job was held without credit
+  int side_reordered = 0;    // header and channel beats after a later job's
+  size_t side_newest = 0;
+  bool side_seen = false;
+};
+
+}  // namespace
+
+// A paced job that waits for input credit holds back the RE reads of every
+// later job, while header and channel reads of later jobs can run ahead.
+// Every AR is split into beats and checked: an RE beat only once every RE
+// beat of every older job has been issued, a paced RE beat only once all
+// its records have credit, and a paced symbol's header and channel beats
+// only once the symbol's first record has credit, counting a credit write
+// from the cycle after the block took it. At each credit stop the test
+// waits until INPUT_CREDIT holds only the records that cannot yet be
+// requested (a lone record of a two-record beat in the small build) and the
+// held job has issued exactly the RE beats its credit allows, then holds
+// the credit for 1,000 to 4,000 cycles. The specification leaves open, and
+// the test only reports, whether and how far header and channel reads of
+// later jobs run ahead, their order between jobs once a paced job has been
+// held (the jobs-in-flight table says job order, but an unpaced job's header
+// may pass a paced job that waits at a symbol end), how soon reads follow a
+// credit write (the test allows 200,000 cycles), and repeated reads of one
+// beat.
+void test_rule_re_read_order(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  randomize_memory_timing(tb, (int)tb.uniform(10, 30));
+  Driver driver(tb, random_comp_base(tb));
+  watch_read_order(tb, driver);
+  watch_write_order(tb, driver);
+  driver.start();
+  Allocator allocator(0x10000000u);
+
+  // draw a paced job, then later jobs with at most one more paced job
+  RandomJobOptions options;
+  options.allow_dfts = true;
+  options.prb_max = 6;
+  options.symbols_max = 3;
+  const int count = (int)tb.uniform(3, 5);
+  const int second_paced = tb.chance(50) ? (int)tb.uniform(2, count - 1) : -1;
+  auto reads = std::make_shared<std::vector<ReadJob>>();
+  std::vector<Job> jobs;
+  uint64_t paced_total = 0;
+  const uint32_t record = (uint32_t)tb.build.record_bytes();
+  for (int i = 0; i < count; ++i) {
+    JobSpec spec = random_spec(tb, options);
+    spec.paced = i == 0 || i == second_paced;
+    if (i == 0) spec.symbols = (int)tb.uniform(2, 3);
+    jobs.push_back(make_job(tb, allocator, spec));
+    tb.check(jobs.back().invalid_field == 0, "testbench: drew an INVALID job");
+    ReadJob read;
+    read.job = jobs.back();
+    read.job.seq = driver.next_seq + i;
+    const uint32_t m = (uint32_t)subcarriers(spec);
+    read.records = spec.paced ? (uint32_t)read.job.paced_records.size() : 0;
+    read.first_credit = paced_total;
+    read.beats_per_symbol = m * record / 32;
+    read.re_beats = read.beats_per_symbol * spec.symbols;
+    read.channel_bytes = m / gran_size(spec.gran) * spec.layers * record;
+    paced_total += read.records;
+    reads->push_back(read);
+    tb.note(format("job seq %u %s", read.job.seq, describe(spec).c_str()));
+  }
+
+  // check every AR beat against the jobs and the credit
+  auto credit = std::make_shared<CreditLog>();
+  auto counts = std::make_shared<OrderCounts>();
+  tb.mem.read_address_hooks.push_back([&tb, reads, credit, counts](uint32_t address, int beats,
+                                                                   uint64_t cycle) {
+    for (int i = 0; i < beats; ++i) {
+      const uint32_t beat = address + 32u * i;
+      size_t j = 0;
+      BeatOf of;
+      for (; j < reads->size(); ++j) {
+        of = classify(tb.build, (*reads)[j], beat);
+        if (of.kind != OTHER_BEAT) break;
+      }
+      tb.check(j < reads->size(),
+               format("AR beat 0x%08x on cycle %llu lies outside every job's RE and channel blocks",
+                      beat, (unsigned long long)cycle));
+      ReadJob& read = (*reads)[j];
+      const bool paced = read.job.spec.paced;
+      const uint64_t available = credit->before(tb, cycle);
+      size_t open = 0;
+      while (open < reads->size() && (*reads)[open].complete()) ++open;
+      const uint32_t m = (uint32_t)subcarriers(read.job.spec);
+
+      if (of.kind == RE_BEAT) {
+        if (open < j) {
+          const ReadJob& older = (*reads)[open];
+          tb.fail(format("RE beat 0x%08x of job seq %u (symbol %d) issued on cycle %llu while "
+                         "older job seq %u had issued %zu of its %u RE beats, %llu records "
+                         "credited in all; expected no RE read of job seq %u before job seq %u "
+                         "has issued all its RE beats",
+                         beat, read.job.seq, of.symbol, (unsigned long long)cycle,
+                         older.job.seq, older.issued.size(), older.re_beats,
+                         (unsigned long long)available, read.job.seq, older.job.seq));
+        }
+        if (j > 0) ++counts->re_behind;
+        if (paced)
+          tb.check(read.first_credit + of.last_record < available,
+                   format("RE beat 0x%08x of paced job seq %u issued on cycle %llu needs %llu "
+                          "records credited, %llu were",
+                          beat, read.job.seq, (unsigned long long)cycle,
+                          (unsigned long long)(read.first_credit + of.last_record + 1),
+                          (unsigned long long)available));
+        read.issued.insert(beat);
+        continue;
+      }
+
+      // header and channel beats
+      if (paced)
+        tb.check(read.first_credit + (uint64_t)of.symbol * m < available,
+                 format("%s beat 0x%08x of paced job seq %u symbol %d issued on cycle %llu "
+                        "with %llu records credited, its first record needs %llu",
+                        of.kind == HEADER_BEAT ? "header" : "channel", beat, read.job.seq,
+                        of.symbol, (unsigned long long)cycle, (unsigned long long)available,
+                        (unsigned long long)(read.first_credit + (uint64_t)of.symbol * m + 1)));
+      if (open < j) {
+        ++counts->ahead;
+        if (counts->holding) ++counts->ahead_holding;
+      }
+      if (counts->side_seen && j < counts->side_newest) ++counts->side_reordered;
+      counts->side_newest = std::max(counts->side_newest, j);
+      counts->side_seen = true;
+    }
+  });
+
+  // write the records of a credit range into memory before they are credited
+  auto arrive = [&](uint64_t from, uint64_t to) {
+    for (const ReadJob& read : *reads) {
+      for (uint32_t r = 0; r < read.records; ++r) {
+        const uint64_t index = read.first_credit + r;
+        if (index < from || index >= to) continue;
+        const auto& bytes = read.job.paced_records[r];
+        tb.mem.write_bytes(bytes.first, bytes.second);
+      }
+    }
+  };
+
+  // Credit stops: a symbol end of the first job (0 is the end before its
+  // first symbol), a record inside one of its symbols, and a record inside
+  // the second paced job.
+  const ReadJob& first = reads->front();
+  const uint32_t m0 = (uint32_t)subcarriers(first.job.spec);
+  const int symbols0 = first.job.spec.symbols;
+  std::vector<uint64_t> stops;
+  stops.push_back(tb.chance(40) ? 0 : m0 * (uint64_t)tb.uniform(1, symbols0 - 1));
+  stops.push_back(m0 * (uint64_t)tb.uniform(0, symbols0 - 1) + tb.uniform(1, m0 - 1));
+  if (second_paced > 0) {
+    const ReadJob& second = (*reads)[second_paced];
+    stops.push_back(second.first_credit + tb.uniform(0, second.records - 1));
+  }
+  std::sort(stops.begin(), stops.end());
+  stops.erase(std::unique(stops.begin(), stops.end()), stops.end());
+
+  driver.submit(jobs);
+  for (uint64_t stop : stops) {
+    // the paced job that holds at this stop
+    size_t held = 0;
+    while (!((*reads)[held].job.spec.paced && stop < (*reads)[held].first_credit +
+                                                         (*reads)[held].records))
+      ++held;
+    const ReadJob& hold = (*reads)[held];
+    const uint32_t per_beat = 32 / record;
+    const uint32_t left = (uint32_t)((stop - hold.first_credit) % per_beat);
+    const uint32_t allowed = beats_allowed(hold, stop);
+
+    arrive(credit->total, stop);
+    if (stop > credit->total) credit->give(tb, stop - credit->total);
+    const uint64_t local = stop - hold.first_credit;
+    const uint64_t m = (uint64_t)subcarriers(hold.job.spec);
+    tb.note(format("credit %llu of %llu records: job seq %u holds at its record %llu (%s symbol "
+                   "%llu), %u of its %u RE beats allowed",
+                   (unsigned long long)stop, (unsigned long long)paced_total, hold.job.seq,
+                   (unsigned long long)local, local % m ? "inside" : "before",
+                   (unsigned long long)(local / m), allowed, hold.re_beats));
+
+    // wait for the held job to use its credit
+    auto settled = [&](uint32_t* credit_now) {
+      *credit_now = tb.axil.rd(ALY_REG_INPUT_CREDIT);
+      for (size_t i = 0; i < held; ++i)
+        if (!(*reads)[i].complete()) return false;
+      return *credit_now == left && hold.issued.size() == allowed;
+    };
+    uint32_t credit_now = 0;
+    const uint64_t limit = tb.cycle + 200000;
+    while (!settled(&credit_now)) {
+      tb.check(tb.cycle < limit,
+               format("200,000 cycles after credit %llu: INPUT_CREDIT %u, expected %u, and job "
+                      "seq %u issued %zu RE beats, expected %u",
+                      (unsigned long long)stop, credit_now, left, hold.job.seq,
+                      hold.issued.size(), allowed));
+      if (driver.service() == 0) tb.step((int)tb.uniform(10, 100));
+    }
+
+    // hold the credit and watch that no later RE beat is issued
+    counts->holding = true;
+    const int ahead = counts->ahead_holding;
+    const uint64_t hold_start = tb.cycle;
+    const uint64_t hold_end = tb.cycle + tb.uniform(1000, 4000);
+    while (tb.cycle < hold_end)
+      if (driver.service() == 0) tb.step((int)tb.uniform(20, 200));
+    counts->holding = false;
+    credit_now = tb.axil.rd(ALY_REG_INPUT_CREDIT);
+    tb.check(credit_now == left && hold.issued.size() == allowed,
+             format("after the hold: INPUT_CREDIT %u, expected %u, and job seq %u issued %zu "
+                    "RE beats, expected %u",
+                    credit_now, left, hold.job.seq, hold.issued.size(), allowed));
+    for (size_t j = held + 1; j < reads->size(); ++j)
+      tb.check((*reads)[j].issued.empty(),
+               format("job seq %u issued RE beats while job seq %u was held", (*reads)[j].job.seq,
+                      hold.job.seq));
+    tb.note(format("held %llu cycles with INPUT_CREDIT %u, %d header and channel beats of "
+                   "later jobs read meanwhile",
+                   (unsigned long long)(tb.cycle - hold_start), credit_now,
+                   counts->ahead_holding - ahead));
+  }
+
+  // the rest of the credit, then every record and LLR byte against the model
+  arrive(credit->total, paced_total);
+  credit->give(tb, paced_total - credit->total);
+  driver.run_until_idle(1000000);
+  tb.check(driver.checked == count, format("%d of %d jobs checked", driver.checked, count));
+  for (const ReadJob& read : *reads)
+    tb.check(read.complete(), format("job seq %u issued %zu of its %u RE beats", read.job.seq,
+                                     read.issued.size(), read.re_beats));
+  const uint32_t credit_end = tb.axil.rd(ALY_REG_INPUT_CREDIT);
+  tb.check(credit_end == 0,
+           format("INPUT_CREDIT %u after every paced record was read, expected 0", credit_end));
+  tb.check(counts->re_behind > 0, "no RE beat of a later job was checked");
+  tb.note(format("%d RE beats of later jobs checked against older jobs, %d header and channel "
+                 "beats read ahead of an older job's RE beats (%d while credit was held), %d "
+                 "header and channel beats after a later job's",
+                 counts->re_behind, counts->ahead, counts->ahead_holding,
+                 counts->side_reordered));
+  report(tb, driver);
 }
 
 }  // namespace tb

@@ -113,6 +113,7 @@ void test_rule_channel_priority(Tb& tb);
 void test_rule_irq_set_wins(Tb& tb);
 void test_rule_outputs_registered(Tb& tb);
 void test_rule_test_en(Tb& tb);
+void test_rule_re_read_order(Tb& tb);
 
 }  // namespace tb
 
