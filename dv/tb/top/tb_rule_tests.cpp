@@ -1401,19 +1401,23 @@ void test_rule_re_read_order(Tb& tb) {
   driver.start();
   Allocator allocator(0x10000000u);
 
-  // draw a paced job, then later jobs with at most one more paced job
+  // Draw a paced job, then later jobs with at most one more paced job. The
+  // large build gets at least one later DFT-spread job, because RE reads
+  // keep job order across the modes too.
   RandomJobOptions options;
   options.allow_dfts = true;
   options.prb_max = 6;
   options.symbols_max = 3;
   const int count = (int)tb.uniform(3, 5);
   const int second_paced = tb.chance(50) ? (int)tb.uniform(2, count - 1) : -1;
+  const int dfts_job = tb.build.dfts ? (int)tb.uniform(1, count - 1) : -1;
   auto reads = std::make_shared<std::vector<ReadJob>>();
   std::vector<Job> jobs;
   uint64_t paced_total = 0;
   const uint32_t record = (uint32_t)tb.build.record_bytes();
   for (int i = 0; i < count; ++i) {
     JobSpec spec = random_spec(tb, options);
+    while (i == dfts_job && !spec.dfts) spec = random_spec(tb, options);
     spec.paced = i == 0 || i == second_paced;
     if (i == 0) spec.symbols = (int)tb.uniform(2, 3);
     jobs.push_back(make_job(tb, allocator, spec));
