@@ -1744,7 +1744,8 @@ covers.
        ``rule_load_high_edges``, ``rule_abort_credit``,
        ``rule_comp_rd_start``, ``rule_ring_overwrite``,
        ``rule_channel_priority``, ``rule_irq_set_wins``,
-       ``rule_outputs_registered``, ``rule_test_en``
+       ``rule_outputs_registered``, ``rule_test_en``,
+       ``rule_re_read_order``
      - interface rules that hold in one exact cycle or at the ports only,
        described under `Interface rule tests`_
      -
@@ -2224,6 +2225,27 @@ fails if it never did.
        model, and in both PM_STATUS must show every fed gate closed after
        each idle gap. The test prints the first cycle in which the ports of
        the two runs differ.
+   * - ``rule_re_read_order``
+     - RE reads and input credit keep job order behind a paced job that
+       waits for credit, while header and channel reads can run ahead
+     - A paced job of 2 or 3 symbols is queued with 2 to 4 later jobs, one
+       of which is paced in half of the seeds and one DFT-spread in the
+       large build, and the memory withholds
+       ARREADY and its other handshakes on 10% to 30% of cycles. Credit is
+       given in stops: a symbol end of the first job (0 for the end before
+       its first symbol), a record inside one of its symbols and a record
+       inside the second paced job, with each record written to memory
+       before it is credited. At each stop the test waits until INPUT_CREDIT
+       holds only the records that cannot be requested (the lone record of a
+       two-record beat in the small build) and the held job has issued
+       exactly the RE beats its credit allows, then keeps the credit for
+       1,000 to 4,000 cycles. Every AR beat is checked as it is taken. An RE
+       beat must come after every RE beat of every older job, a paced RE beat
+       after all its records have credit, and a paced symbol's header and
+       channel beats after its first record has credit, a credit write
+       counting from the cycle after the block took it. Header and channel
+       beats of later jobs are counted, not checked (see Specification
+       coverage).
 
 Each test runs seeds 1 and 2 on both builds. The figures below come from
 ``dv/tb/top/run_tests.sh large rule_`` and ``dv/tb/top/run_tests.sh small
@@ -2305,6 +2327,31 @@ a model given the new ring words for every mix, so that more than one mix
 matched, and the channel and RE address ranges swapped each failed too, the
 last at an RE burst presented 16 cycles after the header beat and ahead of
 the first channel burst.
+
+``rule_re_read_order`` runs seeds 1 to 4 on both builds. On the small build
+(``dv/tb/top/run_tests.sh small rule_re_read_order``, commit 459ae92) all
+four pass. The held jobs stopped before a symbol, inside one and, in seeds
+2 to 4, inside the second paced job. INPUT_CREDIT settled at zero, except
+at the first stop of seed 4, where the lone record of a two-record beat
+kept 1 record of credit. The later jobs issued 132, 42, 54 and 216 RE beats,
+each after the last RE beat of every older job. Header and channel beats of
+later jobs were read ahead of an older job's RE beats 42, 0, 0 and 30 times,
+10 of them in seed 1 while the paced job was held inside its last symbol.
+None came after a header or channel beat of a later job. Seeds 5 to 16 of
+the small build, run by hand, pass too, and seed 13 read 62 header and
+channel beats ahead during one hold. The large build was not run, because
+its testbench had not finished building when the results were taken
+(``known_issues.rst``).
+
+Three copies of ``tb_rule_tests.cpp``, each built in a scratch copy of the
+small testbench and run on seeds 1 to 3, showed that the checks of
+``rule_re_read_order`` can fail. With the job order reversed, so that an RE
+beat must follow every RE beat of every newer job, each seed failed at the
+first RE beat of the paced job. With one RE beat more expected at each stop
+than the credit allows, each seed failed 200,000 cycles after the first
+stop. With a paced header or channel beat expected only once the whole
+symbol has credit, each seed failed at the first header read inside a
+partly credited symbol.
 
 Some rules cannot be seen at the ports:
 
@@ -2529,14 +2576,17 @@ observe is listed with the reason.
      - ``job_comp_rd``
    * - a paced job reads no RE beat before all its records have credit
      - Input pacing
-     - ``job_paced``, ``job_paced_credit``, ``job_credit_race``
+     - ``job_paced``, ``job_paced_credit``, ``job_credit_race`` (at the
+       read data), ``rule_re_read_order`` (at the AR)
    * - one credit taken per paced record, none by unpaced jobs
      - Input pacing
-     - ``job_credit_race``
+     - ``job_credit_race``, ``rule_re_read_order`` (credit left while a
+       paced job is held, also a lone record of a two-record beat)
    * - a paced symbol's header and channel block are read only once its
        first record has credit
      - Input pacing
-     - ``job_credit_race``
+     - ``job_credit_race`` (at the read data), ``rule_re_read_order`` (at
+       the AR)
    * - credit cleared when an abort completes
      - Input pacing, Abort
      - ``job_abort``, ``pm_load``
@@ -2650,6 +2700,21 @@ observe is listed with the reason.
        DFT-spread jobs, also across INVALID jobs and aborts
      - Jobs in flight together
      - ``job_mixed_random``, ``dfts_mixed_traffic``
+   * - RE reads and input credit in job order, also behind a paced job that
+       waits for credit, and a held paced job reads exactly the RE beats
+       its credit allows
+     - Jobs in flight together, Input pacing
+     - ``rule_re_read_order`` (every AR beat, the large build also with
+       DFT-spread jobs)
+   * - header and channel reads can run ahead of the RE reads into later
+       jobs, and are in job order
+     - Jobs in flight together
+     - not checked. ``interface.rst`` allows the read-ahead without
+       requiring it, and its table gives job order for these reads while
+       its text lets the header of an unpaced job pass a paced job that
+       waits at a symbol end. ``rule_re_read_order`` counts the header and
+       channel beats read ahead of an older job's RE beats and those that
+       come after a later job's
    * - gates open on work and close after PM_IDLE with GATE_EN set
      - Power management
      - ``pm_gates``, ``job_light_load``, ``job_paced_credit``
