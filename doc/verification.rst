@@ -2230,8 +2230,8 @@ fails if it never did.
        waits for credit, while header and channel reads can run ahead
      - A paced job of 2 or 3 symbols is queued with 2 to 4 later jobs, one
        of which is paced in half of the seeds and one DFT-spread in the
-       large build, and the memory withholds
-       ARREADY and its other handshakes on 10% to 30% of cycles. Credit is
+       large build, and the memory withholds ARREADY and its other
+       handshakes on 10% to 30% of cycles. Credit is
        given in stops: a symbol end of the first job (0 for the end before
        its first symbol), a record inside one of its symbols and a record
        inside the second paced job, with each record written to memory
@@ -2239,7 +2239,9 @@ fails if it never did.
        holds only the records that cannot be requested (the lone record of a
        two-record beat in the small build) and the held job has issued
        exactly the RE beats its credit allows, then keeps the credit for
-       1,000 to 4,000 cycles. Every AR beat is checked as it is taken. An RE
+       1,000 to 4,000 cycles. It waits at most 200,000 cycles, a limit
+       chosen by the test, because ``interface.rst`` gives no time from a
+       credit write to the reads it allows. Every AR beat is checked as it is taken. An RE
        beat must come after every RE beat of every older job, a paced RE beat
        after all its records have credit, and a paced symbol's header and
        channel beats after its first record has credit, a credit write
