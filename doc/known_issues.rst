@@ -108,9 +108,7 @@ Weaknesses
    * - line counts of combinational blocks
      - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
-     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. ``rule_re_read_order`` checks at every AR beat that RE reads and credit keep job order behind a paced job that waits for credit. It does not check the header and channel reads of later jobs, because ``interface.rst`` allows them to run ahead without requiring it, and its table of jobs in flight gives job order for these reads while its text lets the header of an unpaced job pass a paced job that waits at a symbol end. The test counts them instead. In the small build's runs they ran ahead while a paced job was held inside its last symbol, and never came after a later job's. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job.
-   * - ``rule_re_read_order`` on the large build
-     - Not run. The test passes seeds 1 to 4 of the small build, but the large build's testbench, compiled on two cores of a machine loaded by synthesis runs, had not finished when the results were taken, so the read order of the large build, and of a DFT-spread job behind a held paced job, is not checked.
+     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. ``rule_re_read_order`` checks at every AR beat that RE reads and credit keep job order behind a paced job that waits for credit. It does not check the header and channel reads of later jobs, because ``interface.rst`` allows them to run ahead without requiring it, and its table of jobs in flight gives job order for these reads while its text lets the header of an unpaced job pass a paced job that waits at a symbol end. The test counts them instead. In the runs of both builds they ran ahead during a hold only while the held job was inside its last symbol, and never came after a later job's. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job.
    * - timing of the rule tests
      - ``rule_comp_rd_start`` cannot see the start check itself. It takes the start after an ENABLE write as the reference and fails only if a COMP_RD write starts the job sooner, or within 1 cycle of the write. ``rule_channel_priority`` allows a channel request 16 cycles after the header beat arrives, a figure chosen by the test, not the specification. In ``rule_irq_set_wins`` a W1C cannot reach the cycle in which a refused register write sets RING_ERROR or COMP_ERROR, because the register port answers one write before it takes the next. The closest W1C comes 3 cycles after the set, so the set-wins rule of these two bits is not exercised.
    * - ports with ``test_en`` high

@@ -2330,20 +2330,40 @@ matched, and the channel and RE address ranges swapped each failed too, the
 last at an RE burst presented 16 cycles after the header beat and ahead of
 the first channel burst.
 
-``rule_re_read_order`` runs seeds 1 to 4 on both builds. On the small build
-(``dv/tb/top/run_tests.sh small rule_re_read_order``, commit 459ae92) all
-four pass. The held jobs stopped before a symbol, inside one and, in seeds
-2 to 4, inside the second paced job. INPUT_CREDIT settled at zero, except
-at the first stop of seed 4, where the lone record of a two-record beat
-kept 1 record of credit. The later jobs issued 132, 42, 54 and 216 RE beats,
-each after the last RE beat of every older job. Header and channel beats of
-later jobs were read ahead of an older job's RE beats 42, 0, 0 and 30 times,
-10 of them in seed 1 while the paced job was held inside its last symbol.
-None came after a header or channel beat of a later job. Seeds 5 to 16 of
-the small build, run by hand, pass too, and seed 13 read 62 header and
-channel beats ahead during one hold. The large build was not run, because
-its testbench had not finished building when the results were taken
-(``known_issues.rst``).
+``rule_re_read_order`` runs seeds 1 to 4 on both builds. The figures below
+come from ``dv/tb/top/run_tests.sh large rule_re_read_order`` and
+``dv/tb/top/run_tests.sh small rule_re_read_order`` with the test of commit
+459ae92, and all eight runs pass. The large testbench's model files were
+compiled at -O0, because the -O2 build had compiled 3 of its 70 model
+files after about 40 minutes on two cores of the loaded machine. The held
+jobs stopped before a symbol, inside one and, in most seeds, inside the
+second paced job. INPUT_CREDIT
+settled at zero at every stop, except at the first stop of small seed 4,
+where the lone record of a two-record beat kept 1 record of credit. Every
+large seed has a DFT-spread job, paced and held in seeds 3 and 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - large, seeds 1 to 4
+     - small, seeds 1 to 4
+   * - RE beats of later jobs, each after the last RE beat of every older
+       job
+     - 156, 168, 60, 252
+     - 132, 42, 54, 216
+   * - header and channel beats of later jobs read ahead of an older job's
+       RE beats, of them during a hold
+     - 117 (59), 13 (13), 0, 113 (15)
+     - 42 (10), 0, 0, 30 (0)
+   * - header and channel beats after one of a later job
+     - 0 in every seed
+     - 0 in every seed
+
+Seeds 5 to 10 of the large build and 5 to 16 of the small build, run by
+hand, pass too. In all of these runs a read-ahead during a hold was seen
+only while the held job was inside its last symbol, and not at every such
+hold.
 
 Three copies of ``tb_rule_tests.cpp``, each built in a scratch copy of the
 small testbench and run on seeds 1 to 3, showed that the checks of
