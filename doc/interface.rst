@@ -650,7 +650,7 @@ DFT-spread jobs. The table gives what you see when jobs overlap.
    * - RE reads and input credit
      - job order, as for jobs one after another; credit is taken when a record is requested, whatever the detection order
    * - header and channel reads
-     - job order, and they can run ahead of the RE reads into later jobs
+     - job order, except that a later job without PACED can be read while an older paced job waits for credit (below); they can run ahead of the RE reads into later jobs
    * - JOB_SEQ and the sequence number of a job
      - given when the job starts, in ring order
    * - LLR writes of one codeword stream
