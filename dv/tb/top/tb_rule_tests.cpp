@@ -1388,8 +1388,8 @@ struct OrderCounts {
 // the credit for 1,000 to 4,000 cycles. The specification leaves open, and
 // the test only reports, whether and how far header and channel reads of
 // later jobs run ahead, their order between jobs once a paced job has been
-// held (the jobs-in-flight table says job order, but an unpaced job's header
-// may pass a paced job that waits at a symbol end), how soon reads follow a
+// held (an unpaced job's header may pass a paced job that waits at a symbol
+// end), how soon reads follow a
 // credit write (the test allows 200,000 cycles), and repeated reads of one
 // beat.
 void test_rule_re_read_order(Tb& tb) {
