@@ -38,14 +38,6 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
 
-# The large build's aly_mmse is mapped with the flow's area script, whose
-# one mapping pass ends in reasonable time. Its apply stage is one module of
-# about 441,000 generic cells, on which the speed script's five rounds of
-# restructuring had not ended after 3.5 hours in two runs.
-ifeq ($(ALY_BUILD)_$(ALY_TOP),large_aly_mmse)
-export ABC_AREA = 1
-endif
-
 # Synthesize only the glue of a top, flat, with its units as black boxes.
 # The netlist then holds the stream forks and merges, the reset
 # synchronizer and the wake and enable logic between the units. The kept
