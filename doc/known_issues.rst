@@ -126,7 +126,7 @@ Weaknesses
    * - netlists older than the RTL
      - None of the synthesis, boundary, reset-check or power figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
    * - synthesis runs stopped
-     - The large build's ``aly_mmse`` has no netlist of the current RTL. Its run on commit e8ae259 started with the others and was still mapping its seventh kept submodule in ABC after 3.5 hours on two cores, and its run on commit d30ff0d was stopped unfinished after 2.5 hours. Its boundaries in the large build, its reset check and its power are therefore not known.
+     - The large build's ``aly_mmse`` has no netlist of the current RTL. Its run on commit e8ae259 started with the others and was still mapping its seventh kept submodule in ABC after 3.5 hours on two cores, and its run on commit d30ff0d was stopped unfinished after 2.5 hours. A third run tried the flow's area script (ABC_AREA), whose single mapping pass is much shorter than the five rounds of the speed script. ABC had grown to 9.4 GB on the apply stage, one module of about 441,000 generic cells, after 42 minutes, and the machine had no memory left with six other synthesis runs beside it, so the run was stopped unfinished. Splitting ``aly_mmse_apply`` into kept submodules, so that ABC maps it in parts, would be the next step. Its boundaries in the large build, its reset check and its power are therefore not known.
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
