@@ -616,7 +616,11 @@ module aly_wr_checker
       end
       for (int c = 0; c < 2; c++) begin
         pending = (held && !demap_marker && !step) ? byte_count_t'(demap_count[c]) : '0;
+        // Take the base down to its beat, as the packer loads it. LLR_BASE1
+        // of a one-codeword job and the bases of an INVALID job can be
+        // unaligned, and neither stream then carries a byte.
         base = (c == 1) ? cfg_all_job[x].llr_base1 : cfg_all_job[x].llr_base0;
+        base[BEAT_OFFSET_W-1:0] = '0;
         job_ok[x] &= out_bytes_q[x][c] <= packed_bytes_q[x][c] &&
             packed_bytes_q[x][c] <= in_bytes_q[x][c] && !in_bytes_q[x][c][BYTE_COUNT_W-1];
         if (here) begin
@@ -944,9 +948,6 @@ module aly_wr_checker
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Keep the state lemmas to the write-order harness. They fail in the
-  // top-level tests, so they do not hold for every input aly_wr can see.
-`ifdef ALY_FORMAL
   a_input_state :
   assert property (@(posedge clk) disable iff (!rst_n) input_ok)
   else $error("aly_wr: input register or step state inconsistent");
@@ -978,7 +979,6 @@ module aly_wr_checker
   a_stream_state :
   assert property (@(posedge clk) disable iff (!rst_n) &stream_ok)
   else $error("aly_wr: beats in flight do not continue their streams");
-`endif
 
   // A record is issued only after the responses of all its job's LLR writes,
   // and no LLR write of the job follows it.
