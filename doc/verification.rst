@@ -4234,12 +4234,41 @@ state of the other six contexts. The proof reads the checker with
 ``ALY_FORMAL`` defined, which leaves out the assertions that Yosys cannot
 read, and it strengthens the induction with the checker's state lemmas
 (``a_input_state`` to ``a_stream_state``, listed in ``units/aly_wr.rst``).
-The lemmas are not checked in simulation. With them enabled, most top-level
-tests of both builds stopped on ``a_input_state`` to ``a_stream_state``
-(for example ``job_field_corners`` seed 1 of the small build at cycle 980),
-so they do not hold for every input ``aly_wr`` sees in the block, and they
-are read only with ``ALY_FORMAL`` defined. Which lemma is wrong, or which
-assumption of the harness the block breaks, has not been traced.
+Every lemma is also checked in every simulation that binds the checker.
+
+The lemmas were once read only with ``ALY_FORMAL`` defined, because most
+top-level tests of both builds stopped on them. The first failure of
+``job_field_corners`` seed 1 of the small build, at cycle 980, is
+``a_job_state`` alone. The other lemma messages in its log are printed at
+time 0, before reset. The lemma compared the packer's address with the
+LLR base as written in the descriptor. The interface ignores LLR_BASE1 of
+a one-codeword job, and the test makes it unaligned on purpose, while the
+packer loads only the beat address of each base, so the lemma failed on
+the first switch to such a job. The RTL is right, and the harness could
+not reach that state because it assumes every base aligned. The lemma now
+clears the low five bits of each base, as the packer does.
+
+With the lemmas in force, the runs below passed on commit ca82b40. Both
+testbenches were built by ``dv/tb/top/build.sh`` with the C++ compiled at
+``-O0`` instead of ``-O2``, to shorten the build on the loaded machine, and
+the small build's with a copy of the checker that also printed a trace of
+the unit's steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - tests and seeds
+     - result
+   * - small
+     - ``job_field_corners`` 1 to 3, ``job_mixed_random`` 1 to 3, ``job_abort`` 1 to 3, ``job_abort_busy`` 1 to 3, ``job_abort_edge`` 1 and 2, ``job_abort_errors`` 1 and 2, ``job_abort_invalid`` 1 and 2, ``job_aw_waits_w`` 1 and 2, ``job_w1c_race`` 1 and 2, ``job_random`` 1 to 5, ``job_two_codewords`` 1 and 2, ``job_back_to_back`` 1 and 2, ``job_write_error`` 1 and 2, ``job_error_mix`` 1 to 3, ``job_reset_traffic`` 1 and 2, ``job_invalid`` 1 to 3, ``job_comp_lag`` 1 and 2
+     - all 42 pass
+   * - large
+     - ``job_field_corners`` 1 and 2, ``job_mixed_random`` 1 and 2, ``job_abort`` 1 and 2, ``job_abort_busy`` 1, ``job_aw_waits_w`` 1 and 2, ``job_w1c_race`` 1, ``job_two_codewords`` 1, ``job_random`` 1 and 2, ``job_write_error`` 1, ``job_abort_dfts`` 1 and 2
+     - all 15 pass
+
+The other tests of ``make test`` have not yet been run with the lemmas in
+force.
 
 The environment is assumed to behave as follows:
 
@@ -4260,8 +4289,8 @@ depth 2. The induction runs so far either ended on a lemma or on
 exclude, or were stopped undecided (see ``known_issues.rst``). The cover
 task has not been run.
 
-``dv/tb/wr/run.sh`` checks the rest of ``aly_wr_checker`` in simulation
-(and checked the lemmas before they were fenced). It builds ``aly_wr`` of the large build with the checker bound
+``dv/tb/wr/run.sh`` checks the lemmas and the rest of ``aly_wr_checker`` in
+simulation. It builds ``aly_wr`` of the large build with the checker bound
 and a random testbench (``dv/tb/wr/tb_wr_top.sv``), then runs the seeds you
 name (1 and 2 by default). Each run sends 400 jobs in two contexts, whose
 symbols interleave at symbol ends, with 1 to 4 layers, one or two
@@ -4283,6 +4312,9 @@ The test is not part of ``make test``.
    * - ``dv/tb/wr/run.sh 1 2 3``
      - eb70727 and 7874bc7
      - all three seeds pass, 400 jobs each, with 1,496, 1,528 and 1,558 writes answered
+   * - ``dv/tb/wr/run.sh 1 2 3``
+     - ca82b40, lemmas checked in every simulation
+     - all three seeds pass, with the same counts
 
 Records after responses
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -396,11 +396,10 @@ for every byte the write order proof of ``dv/formal/wr_order``, described
 in the Formal proofs section of ``verification.rst``.
 
 The checker also holds the state lemmas that the unbounded proof of
-``dv/formal/wr_stream`` needs. They are read only with ``ALY_FORMAL``
-defined, because they fail in the top-level tests, so none of them is
-known to be an invariant of the unit.
-They follow each beat from the packer to the W channel by a copy, per beat
-buffer entry, of the beat's context, beat address and index in its burst.
+``dv/formal/wr_stream`` needs, and every simulation that binds the checker
+checks them as well. They follow each beat from the packer to the W channel
+by a copy, per beat buffer entry, of the beat's context, beat address and
+index in its burst.
 
 .. list-table::
    :header-rows: 1
@@ -425,5 +424,9 @@ buffer entry, of the beat's context, beat address and index in its burst.
      - every beat in flight starts where the one before it in its stream ended
 
 These lemmas are single expressions, because Yosys reads only that form.
+``a_job_state`` clears the low five bits of each LLR base before it
+compares addresses, because LLR_BASE1 of a one-codeword job and the bases
+of an INVALID job need not be aligned. No byte is written to such a
+stream, but the packer still loads its beat address.
 The other assertions of the checker are left out of the proof with
 ``ALY_FORMAL``.
