@@ -139,3 +139,7 @@ Weaknesses
      - The area account (``implementation.rst``, Area account) found waste in the K-best level stages and measured three changes that take level 7 of the large engine and its expansion from 121,707 to 91,692 generic cells, with bit-exact lists and unchanged rate in the engine's unit tests. They are not in this RTL, because the engine is signed off on the unchanged RTL and the changes have not been synthesized. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule are missing, because its three largest units did not finish synthesis.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
+   * - abort outcome of each job
+     - A job whose input the reader had passed on when the abort was taken must complete normally, and every other job in flight ABORTED. The ports do not show when the reader passes a job's input on, so the abort tests accept either outcome for every job in flight and check only the record fields and that the streams hold a prefix of the model's. A design that aborted a job whose input was complete would pass them. The tests do require at least one ABORTED record, so an abort that never cuts a job fails.
+   * - reads accepted before their write
+     - ``reg_same_cycle`` and ``reg_same_cycle_effects`` require a read accepted before its write is taken to return the old value. With no idle cycles in the register master every read was accepted in the cycle of its write (100 of 100 and 120 of 120 in the small build, seeds 1 and 2), so that case was not exercised.

@@ -184,7 +184,11 @@ polls COMP_WR, reads each record from memory, checks it and its LLR
 streams, refills the slot with 0xEE, writes COMP_RD and clears DONE and
 ERROR. It also checks that COMP_WR never counts a record whose B response
 the memory model has not given, and that every rise of ``irq_done`` follows
-a new record B response.
+a new record B response. In the abort tests a record may be ABORTED, and its
+byte counts then give the prefix of each stream that is compared. Its FIELD,
+reserved bits, words 5 to 7 and read-error flag must be zero, and its
+write-error flag may be set only on a job whose LLR bursts the memory answers
+with errors.
 
 Two watchers are used by the tests of ``tb_spec_tests.cpp`` that run valid
 jobs, and the write-order watcher also by ``job_mixed_random``. The
@@ -280,7 +284,10 @@ testbench runs once at the end of the test. ``build.sh`` defines
 ``ALY_ACTIVITY`` for this. The engines count as one unit, their enable bits
 and flop bits summed. A unit that never reports counts as not measured, and
 the test then fails with that reason, as it does when any unit is above
-40%. The CP-OFDM seeds leave ``aly_idft`` idle, so its figure there is
+40%. A report of no flop bits also counts as not measured, and so does a
+report of no enable bits from a unit that was given work (the engines and
+``aly_qr`` on every seed, ``aly_idft`` on the DFT-spread seeds), because a
+counter that never counts would meet any limit. The CP-OFDM seeds leave ``aly_idft`` idle, so its figure there is
 near zero. The DFT-spread seeds load it with four slots of 4 × 1,080.
 
 The target 4 figures below were measured with ``dv/tb/top/run_tests.sh
@@ -1537,7 +1544,8 @@ covers.
      - R10
    * - ``reg_same_cycle``
      - a read and a write of one register accepted together return the old
-       value
+       value, as does a read accepted before the write is taken; at least one
+       of the 100 reads must be accepted in the cycle its write is taken
      -
    * - ``reg_write_rules``
      - full-strobe writes of read-only registers answered OKAY and ignored;
@@ -1582,23 +1590,27 @@ covers.
      - R4
    * - ``job_read_error``
      - SLVERR and DECERR on header, RE and channel beats: READ_ERROR with
-       every LLR written as the model gives with those beats zeroed
+       every LLR written as the model gives with those beats zeroed; at least
+       one READ_ERROR record must be seen
      -
    * - ``job_write_error``
-     - SLVERR and DECERR on LLR bursts: WRITE_ERROR on exactly those jobs
+     - SLVERR and DECERR on LLR bursts: WRITE_ERROR on exactly those jobs,
+       at least one of them
      -
    * - ``job_abort``
      - abort at random points: ABORTED records whose byte counts give a
        matching prefix, dropped jobs without records or writes, credit
        cleared, ABORT_DONE; a job queued during the abort is kept and runs
-       once ENABLE is set again; then a job checked against the model
+       once ENABLE is set again; then a job checked against the model. At
+       least one job of the four rounds must end ABORTED
      - R8
    * - ``job_abort_dfts``
      - as ``job_abort`` with DFT-spread jobs among those aborted (large build)
      - R8
    * - ``job_reset_traffic``
      - reset with bursts outstanding, a read from the first edge allowed,
-       registers back at reset, no write to old buffers, then clean jobs
+       registers back at reset, no write to old buffers from the cycle
+       ``rst_n`` falls, then clean jobs
      - R10
    * - ``job_paced``
      - paced and unpaced jobs mixed, REs written at air time, no RE read
@@ -1606,7 +1618,8 @@ covers.
      - C1
    * - ``job_light_load``
      - single small jobs with idle gaps so clock gates close and reopen,
-       PM_STATUS bits of absent units zero
+       every gate read closed in each gap, PM_STATUS bits of absent units
+       zero
      - R12
    * - ``reg_same_cycle_effects``
      - a read and a write of IRQ_STATUS (W1C), INPUT_CREDIT (adds),
@@ -1653,8 +1666,9 @@ covers.
      - R8
    * - ``job_start_rate``
      - 12 INVALID jobs with every record B response held: RING_HEAD, polled
-       from the ENABLE write, never moves faster than one job per 8 cycles,
-       at most 8 jobs start, and the STATUS context bits count them
+       from the ENABLE write, never moves faster than one job per 8 cycles
+       and must be seen moving, exactly 8 jobs start, and the STATUS context
+       bits count them
      -
    * - ``job_abort_errors``
      - aborts taken just after the first read error or LLR write error of
@@ -1694,7 +1708,8 @@ covers.
        DFT-spread jobs behind it, and in both builds INVALID jobs (15%)
        between them, K, modulation and ENGINE_MODE changing from job to job
        and round to round, and an abort in every third round once LLRs are
-       being written. W stalls of 20% to 40%, B latencies up to 100 cycles
+       being written (the round fails if the write beats it waits for do not
+       come within 400,000 cycles). W stalls of 20% to 40%, B latencies up to 100 cycles
        and, on some seeds, AWREADY only with WVALID hold the write port
        back. Every record and LLR byte is checked against the model and the
        write channels with the write-order watcher. In the large build at
@@ -1703,7 +1718,8 @@ covers.
      - R16
    * - ``job_abort_busy``
      - abort once long K-best jobs write LLRs, half of the aborts just after
-       ENGINE_MODE 1 is written, then the checks of ``job_abort``
+       ENGINE_MODE 1 is written, then the checks of ``job_abort``, including
+       at least one ABORTED record
      - R8
    * - ``job_reset_quiesce``
      - reset just after a PM_CTRL write under traffic, PM_STATUS read from
@@ -1828,8 +1844,9 @@ build has (0xFF for the large build, 0xDF for the small one).
        cycle after and the read takes one more. A quiesce must drop ENGINES
        in every read from the fourth cycle after the write, and after it
        engine 1's gate must read closed with GATE_EN set and open with it
-       clear. Four quiesces of a busy engine under traffic, and four reopens
-       under traffic, which must meet the same 6 cycles. The test prints
+       clear. Four quiesces of a busy engine under traffic, in each of which
+       QUIESCE must be read high at least once, and four reopens under
+       traffic, which must meet the same 6 cycles. The test prints
        the longest busy quiesce from the write to QUIESCE low, which includes
        the engine's drain and is not bounded by the specification
      - 1 2
@@ -1919,13 +1936,15 @@ job's content, so one job can be written again at another scale.
        both modes behind it, aborted once 10% to 90% of a symbol's records
        have been read: ABORTED records and prefixes, dropped jobs without
        writes, ABORT_DONE; then a DFT-spread and a CP-OFDM job checked
-       against the model
+       against the model. At least one job of the three rounds must end
+       ABORTED
      - 1 2
      - R8
    * - ``dfts_reset_traffic``
      - reset while 10% to 90% of the first symbol of a 4 × 1,200 or
        1 × 3,240 job has been read, registers back at reset, no write to
-       old buffers, then DFT-spread and CP-OFDM jobs checked
+       old buffers from the cycle ``rst_n`` falls, then DFT-spread and
+       CP-OFDM jobs checked
      - 1 2
      - R10
    * - ``dfts_mixed_traffic``
@@ -1964,7 +1983,8 @@ job's content, so one job can be written again at another scale.
        of both engines, aly_idft and aly_white open. Half the aborts follow
        a write of ENGINE_MODE 1. Then the checks of ``job_abort``, PM_STATUS
        settled (DFTS_ON and QUIESCE clear, the pair's gates closed, the
-       engine count of the mode) and a job of each mode checked
+       engine count of the mode) and a job of each mode checked. At least
+       one job of the four rounds must end ABORTED
      - 1 2
      - R8
    * - ``dfts_reset_quiesce``
@@ -2384,7 +2404,9 @@ observe is listed with the reason.
        ``job_reset_quiesce``
    * - no write of traffic in flight at reset reaches memory after it
      - Reset
-     - ``job_reset_traffic``, ``dfts_reset_traffic``
+     - ``job_reset_traffic``, ``dfts_reset_traffic``, ``job_reset_quiesce``,
+       ``dfts_reset_quiesce``, ``pm_gates`` (every write region closed from
+       the cycle ``rst_n`` falls)
    * - reset value of every register
      - Register map
      - ``reg_reset_values``

@@ -564,6 +564,8 @@ void test_dfts_abort(Tb& tb) {
     run_jobs(tb, driver, clean, 2, 1000000);
   }
   report(tb, driver);
+  tb.check(driver.covered.count("ABORTED") != 0,
+           "no job ended ABORTED, so no abort cut a job and the prefix checks saw nothing");
 }
 
 // Reset while a DFT-spread symbol is part read, then check new jobs.
@@ -593,6 +595,8 @@ void test_dfts_reset_traffic(Tb& tb) {
     tb.note(format("reset after %llu records, %d read and %d write bursts outstanding",
                    (unsigned long long)reads->beats, tb.mem.reads_outstanding(),
                    tb.mem.writes_outstanding()));
+    // From the reset on, no write of the old traffic may reach memory.
+    tb.mem.clear_write_regions();
     tb.assert_reset();
     tb.step((int)tb.uniform(1, 20));
     tb.release_reset();
@@ -602,8 +606,6 @@ void test_dfts_reset_traffic(Tb& tb) {
                  tb.axil.rd(ALY_REG_STATUS) == ALY_STATUS_RING_EMPTY,
              "ring and contexts not reset");
 
-    // nothing of the old traffic may be written after the reset
-    tb.mem.clear_write_regions();
     tb.mem.write_resp_hooks.clear();
     tb.mem.read_beat_hooks.clear();
     Driver driver(tb, random_comp_base(tb));
@@ -1067,6 +1069,8 @@ void test_dfts_abort_busy(Tb& tb) {
   }
   tb.note(format("%d of 4 aborts just after an engine quiesce was requested", during_change));
   report(tb, driver);
+  tb.check(driver.covered.count("ABORTED") != 0,
+           "no job ended ABORTED, so no abort cut a job and the prefix checks saw nothing");
 }
 
 // Reset around the DFT-spread pair's quiesce at the end of a DFT-spread job,
@@ -1142,6 +1146,8 @@ void test_dfts_reset_quiesce(Tb& tb) {
       tb.mem.read_beat_hooks.clear();
       tb.cycle_hooks.clear();
     }
+    // From the reset on, no write of the old traffic may reach memory.
+    tb.mem.clear_write_regions();
     tb.assert_reset();
     tb.step((int)tb.uniform(1, 20));
     tb.release_reset();
@@ -1159,8 +1165,6 @@ void test_dfts_reset_quiesce(Tb& tb) {
                  tb.axil.rd(ALY_REG_STATUS) == ALY_STATUS_RING_EMPTY,
              "ring and contexts not reset");
 
-    // nothing of the old traffic may be written after the reset
-    tb.mem.clear_write_regions();
     Driver driver(tb, random_comp_base(tb));
     watch_done_order(tb, driver);
     driver.start();

@@ -2,6 +2,7 @@
 
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #if VM_COVERAGE
@@ -456,26 +457,32 @@ void AxiMemory::check_burst(const char* channel, uint32_t id,
 }
 
 void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
-  // master holds requests until taken
+  // master holds requests until taken, with every field of the payload
+  const uint32_t ar_now[9] = {dut->m_axi_araddr,  dut->m_axi_arlen,   dut->m_axi_arid,
+                              dut->m_axi_arsize,  dut->m_axi_arburst, dut->m_axi_arlock,
+                              dut->m_axi_arcache, dut->m_axi_arprot,  dut->m_axi_arqos};
+  const uint32_t aw_now[9] = {dut->m_axi_awaddr,  dut->m_axi_awlen,   dut->m_axi_awid,
+                              dut->m_axi_awsize,  dut->m_axi_awburst, dut->m_axi_awlock,
+                              dut->m_axi_awcache, dut->m_axi_awprot,  dut->m_axi_awqos};
+  uint32_t w_now[10];
+  for (int w = 0; w < 8; ++w) w_now[w] = dut->m_axi_wdata[w];
+  w_now[8] = dut->m_axi_wstrb;
+  w_now[9] = dut->m_axi_wlast;
   if (ar_pending_)
-    tb_.check(dut->m_axi_arvalid && dut->m_axi_araddr == ar_held_[0] &&
-                  dut->m_axi_arlen == ar_held_[1],
+    tb_.check(dut->m_axi_arvalid && std::equal(ar_now, ar_now + 9, ar_held_),
               "m_axi ARVALID dropped or AR payload changed before ARREADY");
   if (aw_pending_)
-    tb_.check(dut->m_axi_awvalid && dut->m_axi_awaddr == aw_held_[0] &&
-                  dut->m_axi_awlen == aw_held_[1],
+    tb_.check(dut->m_axi_awvalid && std::equal(aw_now, aw_now + 9, aw_held_),
               "m_axi AWVALID dropped or AW payload changed before AWREADY");
   if (w_pending_)
-    tb_.check(dut->m_axi_wvalid && dut->m_axi_wstrb == aw_held_[2],
-              "m_axi WVALID dropped or WSTRB changed before WREADY");
+    tb_.check(dut->m_axi_wvalid && std::equal(w_now, w_now + 10, w_held_),
+              "m_axi WVALID dropped or WDATA, WSTRB or WLAST changed before WREADY");
   ar_pending_ = dut->m_axi_arvalid && !arready_;
-  ar_held_[0] = dut->m_axi_araddr;
-  ar_held_[1] = dut->m_axi_arlen;
   aw_pending_ = dut->m_axi_awvalid && !awready_;
-  aw_held_[0] = dut->m_axi_awaddr;
-  aw_held_[1] = dut->m_axi_awlen;
   w_pending_ = dut->m_axi_wvalid && !wready_;
-  aw_held_[2] = dut->m_axi_wstrb;
+  std::copy(ar_now, ar_now + 9, ar_held_);
+  std::copy(aw_now, aw_now + 9, aw_held_);
+  std::copy(w_now, w_now + 10, w_held_);
 
   // A closed clock gate may hold RREADY and BREADY low, so they are checked
   // only while a burst is outstanding.

@@ -189,7 +189,7 @@ class AxiMemory {
   bool rvalid_ = false, bvalid_ = false;
   bool r_hold_ = false, b_hold_ = false;
   bool ar_pending_ = false, aw_pending_ = false, w_pending_ = false;
-  uint32_t ar_held_[3] = {0, 0, 0}, aw_held_[3] = {0, 0, 0};
+  uint32_t ar_held_[9] = {}, aw_held_[9] = {}, w_held_[10] = {};
 };
 
 // enable counts that a bound checker reports from its final block

@@ -568,6 +568,9 @@ void test_job_read_error(Tb& tb) {
   driver.beat_error = [errors](uint32_t beat) { return errors->count(beat) != 0; };
   run_jobs(tb, driver, jobs, 3, 3000000);
   report(tb, driver);
+  tb.check(!errors->empty() && driver.covered.count("READ_ERROR"),
+           format("no READ_ERROR record among %d jobs with %zu error beats", driver.checked,
+                  errors->size()));
 }
 
 // write errors: WRITE_ERROR on the jobs whose LLR bursts fail
@@ -594,6 +597,9 @@ void test_job_write_error(Tb& tb) {
   };
   run_jobs(tb, driver, jobs, 3, 3000000);
   report(tb, driver);
+  tb.check(!ranges->empty() && driver.covered.count("WRITE_ERROR"),
+           format("no WRITE_ERROR record among %d jobs with %zu failing streams", driver.checked,
+                  ranges->size()));
 }
 
 // Abort whatever is in flight with ENABLE clear, check the abort's outcome,
@@ -689,6 +695,8 @@ static void abort_rounds(Tb& tb, bool dfts) {
     driver.run_until_idle(2000000);
   }
   report(tb, driver);
+  tb.check(driver.covered.count("ABORTED") != 0,
+           "no job ended ABORTED, so no abort cut a job and the prefix checks saw nothing");
 }
 
 void test_job_abort(Tb& tb) { abort_rounds(tb, false); }
@@ -715,6 +723,8 @@ void test_job_reset_traffic(Tb& tb) {
     // reset with bursts in flight; memory keeps its contents
     tb.note(format("reset with %d read and %d write bursts outstanding",
                    tb.mem.reads_outstanding(), tb.mem.writes_outstanding()));
+    // From the reset on, no write of the old traffic may reach memory.
+    tb.mem.clear_write_regions();
     tb.assert_reset();
     tb.step((int)tb.uniform(1, 20));
     tb.release_reset();
@@ -727,8 +737,6 @@ void test_job_reset_traffic(Tb& tb) {
                  tb.axil.rd(ALY_REG_COMP_WR) == 0 && tb.axil.rd(ALY_REG_STATUS) == ALY_STATUS_RING_EMPTY,
              "ring and contexts not reset");
 
-    // nothing of the old traffic may be written after the reset
-    tb.mem.clear_write_regions();
     tb.mem.write_resp_hooks.clear();
     tb.cycle_hooks.clear();
     Driver driver(tb, random_comp_base(tb));
@@ -786,7 +794,8 @@ void test_job_light_load(Tb& tb) {
   Driver driver(tb, random_comp_base(tb));
   driver.start();
   Allocator allocator(0x10000000u);
-  tb.axil.wr(ALY_REG_PM_IDLE, (uint32_t)tb.uniform(1, 8));
+  const uint32_t idle = (uint32_t)tb.uniform(1, 8);
+  tb.axil.wr(ALY_REG_PM_IDLE, idle);
   tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
   RandomJobOptions options;
   options.prb_max = 2;
@@ -795,12 +804,19 @@ void test_job_light_load(Tb& tb) {
     auto jobs = random_jobs(tb, allocator, 1, options);
     driver.submit(jobs);
     driver.run_until_idle(500000);
+    const uint64_t idle_from = tb.cycle;
     tb.step((int)tb.uniform(20, 400));
     const uint32_t pm = tb.axil.rd(ALY_REG_PM_STATUS);
     uint32_t present = tb.build.engines > 1 ? 0xFF : 0xDF;
     if (tb.build.dfts) present |= 0x300;
     tb.check((ALY_PM_STATUS_GATES(pm) & ~present) == 0,
              format("PM_STATUS 0x%08x reports a gate of an absent unit", pm));
+
+    // every gate closes once the record is consumed and PM_IDLE has run out
+    tb.check(ALY_PM_STATUS_GATES(pm) == 0,
+             format("PM_STATUS 0x%08x read %llu cycles after job %d was consumed with PM_IDLE "
+                    "%u, every gate must be closed",
+                    pm, (unsigned long long)(tb.axil.read_accept_cycle() - idle_from), i, idle));
   }
   report(tb, driver);
 }

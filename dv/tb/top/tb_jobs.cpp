@@ -438,6 +438,17 @@ void Driver::check_job(const Job& job, const uint32_t record[8]) {
                   ALY_REC_FIELD(record[0]) == 0,
               format("%s: ABORTED record words 0x%08x 0x%08x 0x%08x", name.c_str(),
                      record[0], record[1], record[4]));
+
+    // An aborted job never reports a read error, and a write error only
+    // where the memory answered one of its LLR bursts with one.
+    const uint32_t flags_allowed =
+        0x3Fu | ALY_REC_FLAG_ABORTED | (job.expect_write_error ? ALY_REC_FLAG_WRITE_ERROR : 0);
+    tb_.check((record[0] & 0x00F80000u) == 0 && (record[4] & ~flags_allowed) == 0 &&
+                  record[5] == 0 && record[6] == 0 && record[7] == 0,
+              format("%s: ABORTED record words 0x%08x, 0x%08x and 0x%08x 0x%08x 0x%08x, "
+                     "expected reserved bits, the read-error flag%s and words 5 to 7 zero",
+                     name.c_str(), record[0], record[4], record[5], record[6], record[7],
+                     job.expect_write_error ? "" : ", the write-error flag"));
     for (int c = 0; c < 2; ++c) {
       tb_.check(record[2 + c] <= prefix[c],
                 format("%s: ABORTED record counts %u bytes of codeword %d, "

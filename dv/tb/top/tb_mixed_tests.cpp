@@ -143,7 +143,13 @@ void test_job_mixed_random(Tb& tb) {
     // abort every third round once LLRs are being written, else run dry
     if (round % 3 == 2) {
       const uint64_t beats = tb.mem.write_beats;
-      wait_for_writes(tb, beats + tb.uniform(1, 200), 400000);
+      const uint64_t target = beats + tb.uniform(1, 200);
+      const bool writing = wait_for_writes(tb, target, 400000);
+      tb.check(writing,
+               format("round %d: %llu write beats in 400,000 cycles, more than %llu "
+                      "needed, so the abort would not meet LLRs being written",
+                      round, (unsigned long long)(tb.mem.write_beats - beats),
+                      (unsigned long long)(target - beats)));
       tb.step((int)tb.uniform(0, 3000));
       tb.note(format("round %d: abort with JOB_SEQ %u and %d write beats so far", round,
                      tb.axil.rd(ALY_REG_JOB_SEQ), (int)tb.mem.write_beats));

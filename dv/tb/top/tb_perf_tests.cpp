@@ -283,7 +283,8 @@ void test_perf_target4(Tb& tb) {
   // every counted unit must have reported
   auto& reports = activity_reports();
   std::string missing;
-  auto fraction = [&](std::vector<std::string> units, const char* name, double& value) {
+  auto fraction = [&](std::vector<std::string> units, const char* name, bool loaded,
+                      double& value) {
     uint64_t enabled = 0, flops = 0;
     for (const auto& unit : units) {
       auto found = reports.find(unit);
@@ -297,7 +298,18 @@ void test_perf_target4(Tb& tb) {
       enabled += found->second.enable_bits;
       flops += found->second.flop_bits;
     }
-    value = flops ? (double)enabled / ((double)flops * (double)cycles) : 0.0;
+
+    // A count of no flops, or no enables in a unit that took work, is a
+    // broken counter and would pass any limit.
+    if (flops == 0 || (loaded && enabled == 0)) {
+      missing += format("%s%s reported %llu enable bits over %llu flop bits",
+                        missing.empty() ? "" : "; ", name, (unsigned long long)enabled,
+                        (unsigned long long)flops);
+      printf("RESULT target 4, %s, %s: not measured, %llu enable bits over %llu flop bits\n",
+             mode, name, (unsigned long long)enabled, (unsigned long long)flops);
+      return false;
+    }
+    value = (double)enabled / ((double)flops * (double)cycles);
     printf("RESULT target 4, %s, %s: enables high on %.1f%% of flop cycles (%llu of %llu flop "
            "bits x %llu cycles), limit %.0f%% (%s)\n",
            mode, name, 100.0 * value, (unsigned long long)enabled, (unsigned long long)flops,
@@ -309,13 +321,13 @@ void test_perf_target4(Tb& tb) {
   double value = 0.0;
   std::vector<std::string> engines{"aly_kb0"};
   if (tb.build.engines > 1) engines.push_back("aly_kb1");
-  if (fraction(engines, "aly_kb (both engines)", value) && value > ACTIVITY_LIMIT)
+  if (fraction(engines, "aly_kb (both engines)", true, value) && value > ACTIVITY_LIMIT)
     missed += format(" aly_kb %.1f%%", 100.0 * value);
-  if (fraction({"aly_qr"}, "aly_qr", value) && value > ACTIVITY_LIMIT)
+  if (fraction({"aly_qr"}, "aly_qr", true, value) && value > ACTIVITY_LIMIT)
     missed += format(" aly_qr %.1f%%", 100.0 * value);
 
   // aly_idft idles through CP-OFDM slots, so only the DFT-spread seeds load it
-  if (fraction({"aly_idft"}, "aly_idft", value) && value > ACTIVITY_LIMIT)
+  if (fraction({"aly_idft"}, "aly_idft", spread, value) && value > ACTIVITY_LIMIT)
     missed += format(" aly_idft %.1f%%", 100.0 * value);
   if (!missed.empty()) tb.fail("target 4 missed:" + missed);
   if (!missing.empty()) tb.fail("target 4 not measured: " + missing);

@@ -129,7 +129,9 @@ void check_reset_pm_status(Tb& tb, uint32_t pm) {
 void test_pm_gates(Tb& tb) {
   Allocator allocator(0x10000000u);
   for (int round = 0; round < 3; ++round) {
-    // reset, from idle in the first round and in mid-traffic after it
+    // reset, from idle in the first round and in mid-traffic after it, with
+    // no write of the old traffic allowed to reach memory from then on
+    tb.mem.clear_write_regions();
     tb.assert_reset();
     tb.step((int)tb.uniform(1, 20));
     tb.release_reset();
@@ -169,7 +171,6 @@ void test_pm_gates(Tb& tb) {
                     pm, std::max(idle, 1u) + 40, idle));
 
     // jobs wake the gates they need and are checked against the model
-    tb.mem.clear_write_regions();
     randomize_memory_timing(tb, 10);
     Driver driver(tb, random_comp_base(tb));
     watch_done_order(tb, driver);
@@ -416,6 +417,8 @@ void test_job_abort_busy(Tb& tb) {
   }
   tb.note(format("%d of 4 aborts during an engine change", during_change));
   report(tb, driver);
+  tb.check(driver.covered.count("ABORTED") != 0,
+           "no job ended ABORTED, so no abort cut a job and the prefix checks saw nothing");
 }
 
 // reset while an engine change may be in progress, an access in the first
@@ -453,6 +456,8 @@ void test_job_reset_quiesce(Tb& tb) {
                      tb.mem.reads_outstanding(), tb.mem.writes_outstanding()));
       drop_hooks(tb);
     }
+    // From the reset on, no write of the old traffic may reach memory.
+    tb.mem.clear_write_regions();
     tb.assert_reset();
     tb.step((int)tb.uniform(1, 20));
     tb.release_reset();
@@ -466,8 +471,6 @@ void test_job_reset_quiesce(Tb& tb) {
                  tb.axil.rd(ALY_REG_STATUS) == ALY_STATUS_RING_EMPTY,
              "ring and contexts not reset");
 
-    // nothing of the old traffic may be written after the reset
-    tb.mem.clear_write_regions();
     Driver driver(tb, random_comp_base(tb));
     watch_done_order(tb, driver);
     driver.start();
@@ -659,7 +662,6 @@ void test_pm_load(Tb& tb) {
   clear_credit(tb);
   rule.settle(0);
   write_pm_ctrl(tb, ALY_PM_GATE_EN | ALY_PM_ENGINES_AUTO);
-  int kinds_seen = 0;
   for (int kind = 0; kind < 5; ++kind) {
     RandomJobOptions options;
     JobSpec spec = random_spec(tb, options);
@@ -714,9 +716,12 @@ void test_pm_load(Tb& tb) {
     // nothing counts once the record is written
     rule.settle(0);
     check_load(tb, rule, mode, 0, "after the record");
-    ++kinds_seen;
   }
-  tb.check(kinds_seen == 5, "not every job kind ran");
+
+  // every kind's record must have reached the driver's checks
+  for (const char* bin : {"K8", "linear", "L1", "paced"})
+    tb.check(driver.covered.count(bin) != 0,
+             format("no job of the kind %s was checked against the model", bin));
   report(tb, driver);
 }
 
@@ -739,6 +744,7 @@ void test_pm_quiesce(Tb& tb) {
   const uint64_t settle = 2 + 2 + 1 + 1;
   uint64_t busy_longest = 0;
   int busy_quiesces = 0, quiesce_seen = 0;
+  bool last_seen_high = false;
 
   // Change the mode and poll PM_STATUS back to back until the change is over.
   // Returns the cycles from the write to the first read with QUIESCE low.
@@ -781,6 +787,7 @@ void test_pm_quiesce(Tb& tb) {
                    format("%s: PM_STATUS 0x%08x: engine 1's gate closed with GATE_EN clear",
                           label, read.pm));
         if (seen_high) ++quiesce_seen;
+        last_seen_high = seen_high;
         tb.note(format("%s: ENGINE_MODE %u done %llu cycles after the write%s", label, mode,
                        (unsigned long long)after, seen_high ? ", QUIESCE seen" : ""));
         return after;
@@ -812,6 +819,14 @@ void test_pm_quiesce(Tb& tb) {
     tb.step((int)tb.uniform(0, 300));
     const uint64_t took = change(ALY_PM_GATE_EN, ALY_PM_ENGINES_ONE, false, "busy quiesce");
     busy_longest = std::max(busy_longest, took);
+
+    // The engine holds vectors, so the drain outlasts the back-to-back reads
+    // and QUIESCE must be seen high at least once.
+    if (two)
+      tb.check(last_seen_high,
+               format("busy quiesce %d: QUIESCE never read high in %llu cycles from the "
+                      "PM_CTRL write to the end of the quiesce",
+                      busy_quiesces, (unsigned long long)took));
     ++busy_quiesces;
     tb.step((int)tb.uniform(100, 2000));
     change(ALY_PM_GATE_EN, ALY_PM_ENGINES_ALL, true, "reopen under traffic");

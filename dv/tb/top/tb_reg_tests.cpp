@@ -412,12 +412,17 @@ void test_reg_same_cycle(Tb& tb) {
     tb.axil.start_read(ALY_REG_NOISE_FLOOR);
     while (tb.axil.write_busy() || tb.axil.read_busy()) tb.step();
     const uint32_t seen = tb.axil.read_data();
-    if (tb.axil.read_accept_cycle() == tb.axil.write_accept_cycle()) {
-      ++same;
+
+    // A write is taken once both AW and W are, and no read accepted up to
+    // that cycle can see it.
+    const uint64_t taken = std::max(tb.axil.write_accept_cycle(), tb.axil.write_data_cycle());
+    const uint64_t read = tb.axil.read_accept_cycle();
+    if (read == taken) ++same;
+    if (read <= taken) {
       tb.check(seen == value,
-               format("read accepted with the write returned 0x%08x, expected "
-                      "the old 0x%08x",
-                      seen, value));
+               format("read accepted %llu cycles before the write was taken returned "
+                      "0x%08x, expected the old 0x%08x",
+                      (unsigned long long)(taken - read), seen, value));
     } else {
       tb.check(seen == value || seen == next,
                format("read returned 0x%08x, neither 0x%08x nor 0x%08x", seen,
@@ -427,6 +432,7 @@ void test_reg_same_cycle(Tb& tb) {
   }
   tb.axil.idle_max = idle;
   tb.note(format("%d of 100 reads accepted in the cycle of the write", same));
+  tb.check(same > 0, "no read was accepted in the cycle its write was taken");
 }
 
 }  // namespace tb

@@ -1260,6 +1260,7 @@ void test_rule_test_en(Tb& tb) {
   tb.note(format("PM_STATUS read with every fed gate closed in %d of 4 idle reads with test_en "
                  "low and %d of 4 with it high",
                  closed_reads[0], closed_reads[1]));
+  tb.check(closed_reads[0] == 4, "a gate did not close by the idle rule with test_en low");
   tb.check(closed_reads[1] == 4, "a gate did not close by the idle rule with test_en high");
 
   // the first cycle after reset in which the ports differ

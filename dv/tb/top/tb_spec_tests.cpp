@@ -865,9 +865,13 @@ void test_job_start_rate(Tb& tb) {
   const uint32_t seq = tb.axil.rd(ALY_REG_JOB_SEQ);
   const uint32_t status = tb.axil.rd(ALY_REG_STATUS);
   const uint32_t contexts = ALY_STATUS_CTX_BUSY(status);
-  tb.check(seq <= 8 && (uint32_t)__builtin_popcount(contexts) == seq,
-           format("%u jobs started with every record response held, STATUS 0x%08x", seq,
-                  status));
+  tb.check(seq == 8 && (uint32_t)__builtin_popcount(contexts) == seq,
+           format("%u jobs started with every record response held and 12 queued, STATUS "
+                  "0x%08x, expected 8 contexts in use",
+                  seq, status));
+  tb.check(samples > 1, format("RING_HEAD seen moving in %d of 60 reads, so the start spacing "
+                               "was not sampled",
+                               samples));
   tb.note(format("%u jobs in flight with records held, RING_HEAD seen moving %d times", seq,
                  samples));
 
@@ -1067,13 +1071,14 @@ void test_reg_same_cycle_effects(Tb& tb) {
     while (tb.axil.write_busy() || tb.axil.read_busy()) tb.step();
     const uint32_t seen = tb.axil.read_data();
     const bool together = tb.axil.read_accept_cycle() == tb.axil.write_accept_cycle();
+    const uint64_t taken = std::max(tb.axil.write_accept_cycle(), tb.axil.write_data_cycle());
     const uint32_t after = tb.axil.rd(offset);
-    if (together) {
-      ++same;
+    if (together || tb.axil.read_accept_cycle() <= taken) {
+      same += together;
       tb.check(seen == before,
-               format("read of 0x%03x accepted with its write returned 0x%08x, expected the "
+               format("read of 0x%03x accepted %s its write returned 0x%08x, expected the "
                       "old 0x%08x (0x%08x after)",
-                      offset, seen, before, after));
+                      offset, together ? "with" : "before", seen, before, after));
     } else {
       tb.check(seen == before || seen == after,
                format("read of 0x%03x returned 0x%08x, neither 0x%08x nor 0x%08x", offset,
