@@ -142,4 +142,4 @@ Weaknesses
    * - abort outcome of each job
      - A job whose input the reader had passed on when the abort was taken must complete normally, and every other job in flight ABORTED. The ports do not show when the reader passes a job's input on, so the abort tests accept either outcome for every job in flight and check only the record fields and that the streams hold a prefix of the model's. A design that aborted a job whose input was complete would pass them. The tests do require at least one ABORTED record, so an abort that never cuts a job fails.
    * - reads accepted before their write
-     - ``reg_same_cycle`` and ``reg_same_cycle_effects`` require a read accepted before its write is taken to return the old value. With no idle cycles in the register master every read was accepted in the cycle of its write (100 of 100 and 120 of 120 in the small build, seeds 1 and 2), so that case was not exercised.
+     - ``reg_same_cycle`` and ``reg_same_cycle_effects`` require a read accepted before its write is taken to return the old value. With no idle cycles in the register master every read was accepted in the cycle of its write (100 of 100 reads in ``reg_same_cycle`` seed 1 and 120 of 120 in ``reg_same_cycle_effects`` seeds 1 and 2, on both builds), so that case was not exercised.

@@ -334,6 +334,92 @@ staging check can fail: at G = 2 the read port needs 0.826 beats per cycle,
 so ``perf_target2`` with an even seed and ``+wait=45`` falls behind air rate
 and stops once an RE beat lags its arrival by more than 128 beats.
 
+Required events
+~~~~~~~~~~~~~~~
+
+A check that only acts on an event passes when the event never comes, so
+the tests below count their event and fail if it did not happen at least
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - event required
+   * - ``reg_same_cycle``, ``reg_same_cycle_effects``
+     - a read accepted in the cycle its write is taken
+   * - ``job_read_error``, ``job_write_error``
+     - a READ_ERROR or WRITE_ERROR record
+   * - ``job_abort``, ``job_abort_dfts``, ``job_abort_busy``, ``dfts_abort``,
+       ``dfts_abort_busy``
+     - an ABORTED record
+   * - ``job_abort_errors``
+     - ABORTED records after a read error and after a write error
+   * - ``job_start_rate``
+     - RING_HEAD seen moving between reads
+   * - ``job_mixed_random``
+     - the write beats that an abort round waits for, within 400,000 cycles
+   * - ``pm_quiesce``
+     - QUIESCE read high during each quiesce of a busy engine
+   * - ``pm_load``
+     - a checked record of a K = 8, a linear, a one-layer and a paced job
+   * - ``perf_target4``
+     - flop bits from every counted unit, and enable bits from every unit
+       that was given work
+
+A copy of the testbench with one expectation changed per check was built
+and run with seed 1 (seed 0 for ``perf_target4``), on the small build
+except where the table names the large one, to show that the new checks
+can fail. Each run failed at the changed check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - expectation changed in the copy
+     - failure
+   * - ``reg_same_cycle``
+     - meetings counted one cycle late
+     - no read was accepted in the cycle its write was taken
+   * - ``job_abort_busy``
+     - the ABORTED flag not allowed in an ABORTED record
+     - the first ABORTED record (word 4 0x400)
+   * - ``job_read_error``
+     - the memory answers every beat OKAY
+     - no READ_ERROR record among 8 jobs with 7 error beats
+   * - ``job_write_error``
+     - no LLR stream given error responses
+     - no WRITE_ERROR record
+   * - ``job_light_load``
+     - every gate expected open in the idle gap
+     - PM_STATUS 0x00010000 (every gate closed) 339 cycles after job 0
+   * - ``job_start_rate``
+     - 7 jobs expected to start
+     - 8 jobs started
+   * - ``rule_test_en``
+     - 3 idle reads with every gate closed expected with ``test_en`` low
+     - a gate did not close with ``test_en`` low (all 4 reads had them
+       closed)
+   * - ``job_random``
+     - a held W beat expected with bit 0 of WDATA flipped
+     - WDATA changed before WREADY, at cycle 644
+   * - ``job_mixed_random``
+     - 1,000,000 more write beats awaited
+     - round 2 ended its wait after 400,000 cycles with 658 write beats
+   * - ``job_reset_traffic``
+     - write regions closed as soon as the traffic is queued, before the
+       reset
+     - a write strobe of the old traffic outside the open regions
+   * - ``job_abort``
+     - every job left to finish before each abort
+     - no job ended ABORTED
+   * - ``pm_load``
+     - a K = 16 job required as well
+     - no job of that kind was checked
+   * - ``pm_quiesce`` (large build)
+     - QUIESCE expected never to be read high in a busy quiesce
+     - the first busy quiesce, which took 522 cycles
+
 Unit testbenches
 ----------------
 
