@@ -287,7 +287,8 @@ the test then fails with that reason, as it does when any unit is above
 40%. A report of no flop bits also counts as not measured, and so does a
 report of no enable bits from a unit that was given work (the engines and
 ``aly_qr`` on every seed, ``aly_idft`` on the DFT-spread seeds), because a
-counter that never counts would meet any limit. The CP-OFDM seeds leave ``aly_idft`` idle, so its figure there is
+counter that never counts would meet any limit. ``aly_idft`` is not held to
+this on the CP-OFDM seeds, where it reported 22 enable bits in seed 0. The CP-OFDM seeds leave ``aly_idft`` idle, so its figure there is
 near zero. The DFT-spread seeds load it with four slots of 4 × 1,080.
 
 The target 4 figures below were measured with ``dv/tb/top/run_tests.sh
@@ -419,6 +420,11 @@ can fail. Each run failed at the changed check.
    * - ``pm_quiesce`` (large build)
      - QUIESCE expected never to be read high in a busy quiesce
      - the first busy quiesce, which took 522 cycles
+   * - ``perf_target4`` (large build)
+     - the enable count of ``aly_qr`` replaced by zero, as from a counter
+       that never counts
+     - target 4 not measured, ``aly_qr`` reported 0 enable bits over 42,164
+       flop bits, where the unchanged test passes at 8.9%
 
 Unit testbenches
 ----------------
