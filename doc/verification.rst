@@ -184,7 +184,11 @@ polls COMP_WR, reads each record from memory, checks it and its LLR
 streams, refills the slot with 0xEE, writes COMP_RD and clears DONE and
 ERROR. It also checks that COMP_WR never counts a record whose B response
 the memory model has not given, and that every rise of ``irq_done`` follows
-a new record B response.
+a new record B response. In the abort tests a record may be ABORTED, and its
+byte counts then give the prefix of each stream that is compared. Its FIELD,
+reserved bits, words 5 to 7 and read-error flag must be zero, and its
+write-error flag may be set only on a job whose LLR bursts the memory answers
+with errors.
 
 Two watchers are used by the tests of ``tb_spec_tests.cpp`` that run valid
 jobs, and the write-order watcher also by ``job_mixed_random``. The
@@ -280,7 +284,11 @@ testbench runs once at the end of the test. ``build.sh`` defines
 ``ALY_ACTIVITY`` for this. The engines count as one unit, their enable bits
 and flop bits summed. A unit that never reports counts as not measured, and
 the test then fails with that reason, as it does when any unit is above
-40%. The CP-OFDM seeds leave ``aly_idft`` idle, so its figure there is
+40%. A report of no flop bits also counts as not measured, and so does a
+report of no enable bits from a unit that was given work (the engines and
+``aly_qr`` on every seed, ``aly_idft`` on the DFT-spread seeds), because a
+counter that never counts would meet any limit. ``aly_idft`` is not held to
+this on the CP-OFDM seeds, where it reported 22 enable bits in seed 0. The CP-OFDM seeds leave ``aly_idft`` idle, so its figure there is
 near zero. The DFT-spread seeds load it with four slots of 4 × 1,080.
 
 The target 4 figures below were measured with ``dv/tb/top/run_tests.sh
@@ -326,6 +334,97 @@ feeds one engine and the other stays gated. All four runs pass.
 staging check can fail: at G = 2 the read port needs 0.826 beats per cycle,
 so ``perf_target2`` with an even seed and ``+wait=45`` falls behind air rate
 and stops once an RE beat lags its arrival by more than 128 beats.
+
+Required events
+~~~~~~~~~~~~~~~
+
+A check that only acts on an event passes when the event never comes, so
+the tests below count their event and fail if it did not happen at least
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - event required
+   * - ``reg_same_cycle``, ``reg_same_cycle_effects``
+     - a read accepted in the cycle its write is taken
+   * - ``job_read_error``, ``job_write_error``
+     - a READ_ERROR or WRITE_ERROR record
+   * - ``job_abort``, ``job_abort_dfts``, ``job_abort_busy``, ``dfts_abort``,
+       ``dfts_abort_busy``
+     - an ABORTED record
+   * - ``job_abort_errors``
+     - ABORTED records after a read error and after a write error
+   * - ``job_start_rate``
+     - RING_HEAD seen moving between reads
+   * - ``job_mixed_random``
+     - the write beats that an abort round waits for, within 400,000 cycles
+   * - ``pm_quiesce``
+     - QUIESCE read high during each quiesce of a busy engine
+   * - ``pm_load``
+     - a checked record of a K = 8, a linear, a one-layer and a paced job
+   * - ``perf_target4``
+     - flop bits from every counted unit, and enable bits from every unit
+       that was given work
+
+A copy of the testbench with one expectation changed per check was built
+and run with seed 1 (seed 0 for ``perf_target4``), on the small build
+except where the table names the large one, to show that the new checks
+can fail. Each run failed at the changed check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - expectation changed in the copy
+     - failure
+   * - ``reg_same_cycle``
+     - meetings counted one cycle late
+     - no read was accepted in the cycle its write was taken
+   * - ``job_abort_busy``
+     - the ABORTED flag not allowed in an ABORTED record
+     - the first ABORTED record (word 4 0x400)
+   * - ``job_read_error``
+     - the memory answers every beat OKAY
+     - no READ_ERROR record among 8 jobs with 7 error beats
+   * - ``job_write_error``
+     - no LLR stream given error responses
+     - no WRITE_ERROR record
+   * - ``job_light_load``
+     - every gate expected open in the idle gap
+     - PM_STATUS 0x00010000 (every gate closed) 339 cycles after job 0
+   * - ``job_start_rate``
+     - 7 jobs expected to start
+     - 8 jobs started
+   * - ``rule_test_en``
+     - 3 idle reads with every gate closed expected with ``test_en`` low
+     - a gate did not close with ``test_en`` low (all 4 reads had them
+       closed)
+   * - ``job_random``
+     - a held W beat expected with bit 0 of WDATA flipped
+     - WDATA changed before WREADY, at cycle 644
+   * - ``job_mixed_random``
+     - 1,000,000 more write beats awaited
+     - round 2 ended its wait after 400,000 cycles with 658 write beats
+   * - ``job_reset_traffic``
+     - write regions closed as soon as the traffic is queued, before the
+       reset
+     - a write strobe of the old traffic outside the open regions
+   * - ``job_abort``
+     - every job left to finish before each abort
+     - no job ended ABORTED
+   * - ``pm_load``
+     - a K = 16 job required as well
+     - no job of that kind was checked
+   * - ``pm_quiesce`` (large build)
+     - QUIESCE expected never to be read high in a busy quiesce
+     - the first busy quiesce, which took 522 cycles
+   * - ``perf_target4`` (large build)
+     - the enable count of ``aly_qr`` replaced by zero, as from a counter
+       that never counts
+     - target 4 not measured, ``aly_qr`` reported 0 enable bits over 42,164
+       flop bits, where the unchanged test passes at 8.9%
 
 Unit testbenches
 ----------------
@@ -1537,7 +1636,8 @@ covers.
      - R10
    * - ``reg_same_cycle``
      - a read and a write of one register accepted together return the old
-       value
+       value, as does a read accepted before the write is taken; at least one
+       of the 100 reads must be accepted in the cycle its write is taken
      -
    * - ``reg_write_rules``
      - full-strobe writes of read-only registers answered OKAY and ignored;
@@ -1582,23 +1682,27 @@ covers.
      - R4
    * - ``job_read_error``
      - SLVERR and DECERR on header, RE and channel beats: READ_ERROR with
-       every LLR written as the model gives with those beats zeroed
+       every LLR written as the model gives with those beats zeroed; at least
+       one READ_ERROR record must be seen
      -
    * - ``job_write_error``
-     - SLVERR and DECERR on LLR bursts: WRITE_ERROR on exactly those jobs
+     - SLVERR and DECERR on LLR bursts: WRITE_ERROR on exactly those jobs,
+       at least one of them
      -
    * - ``job_abort``
      - abort at random points: ABORTED records whose byte counts give a
        matching prefix, dropped jobs without records or writes, credit
        cleared, ABORT_DONE; a job queued during the abort is kept and runs
-       once ENABLE is set again; then a job checked against the model
+       once ENABLE is set again; then a job checked against the model. At
+       least one job of the four rounds must end ABORTED
      - R8
    * - ``job_abort_dfts``
      - as ``job_abort`` with DFT-spread jobs among those aborted (large build)
      - R8
    * - ``job_reset_traffic``
      - reset with bursts outstanding, a read from the first edge allowed,
-       registers back at reset, no write to old buffers, then clean jobs
+       registers back at reset, no write to old buffers from the cycle
+       ``rst_n`` falls, then clean jobs
      - R10
    * - ``job_paced``
      - paced and unpaced jobs mixed, REs written at air time, no RE read
@@ -1606,7 +1710,8 @@ covers.
      - C1
    * - ``job_light_load``
      - single small jobs with idle gaps so clock gates close and reopen,
-       PM_STATUS bits of absent units zero
+       every gate read closed in each gap, PM_STATUS bits of absent units
+       zero
      - R12
    * - ``reg_same_cycle_effects``
      - a read and a write of IRQ_STATUS (W1C), INPUT_CREDIT (adds),
@@ -1653,8 +1758,9 @@ covers.
      - R8
    * - ``job_start_rate``
      - 12 INVALID jobs with every record B response held: RING_HEAD, polled
-       from the ENABLE write, never moves faster than one job per 8 cycles,
-       at most 8 jobs start, and the STATUS context bits count them
+       from the ENABLE write, never moves faster than one job per 8 cycles
+       and must be seen moving, exactly 8 jobs start, and the STATUS context
+       bits count them
      -
    * - ``job_abort_errors``
      - aborts taken just after the first read error or LLR write error of
@@ -1694,7 +1800,8 @@ covers.
        DFT-spread jobs behind it, and in both builds INVALID jobs (15%)
        between them, K, modulation and ENGINE_MODE changing from job to job
        and round to round, and an abort in every third round once LLRs are
-       being written. W stalls of 20% to 40%, B latencies up to 100 cycles
+       being written (the round fails if the write beats it waits for do not
+       come within 400,000 cycles). W stalls of 20% to 40%, B latencies up to 100 cycles
        and, on some seeds, AWREADY only with WVALID hold the write port
        back. Every record and LLR byte is checked against the model and the
        write channels with the write-order watcher. In the large build at
@@ -1703,7 +1810,8 @@ covers.
      - R16
    * - ``job_abort_busy``
      - abort once long K-best jobs write LLRs, half of the aborts just after
-       ENGINE_MODE 1 is written, then the checks of ``job_abort``
+       ENGINE_MODE 1 is written, then the checks of ``job_abort``, including
+       at least one ABORTED record
      - R8
    * - ``job_reset_quiesce``
      - reset just after a PM_CTRL write under traffic, PM_STATUS read from
@@ -1829,8 +1937,9 @@ build has (0xFF for the large build, 0xDF for the small one).
        cycle after and the read takes one more. A quiesce must drop ENGINES
        in every read from the fourth cycle after the write, and after it
        engine 1's gate must read closed with GATE_EN set and open with it
-       clear. Four quiesces of a busy engine under traffic, and four reopens
-       under traffic, which must meet the same 6 cycles. The test prints
+       clear. Four quiesces of a busy engine under traffic, in each of which
+       QUIESCE must be read high at least once, and four reopens under
+       traffic, which must meet the same 6 cycles. The test prints
        the longest busy quiesce from the write to QUIESCE low, which includes
        the engine's drain and is not bounded by the specification
      - 1 2
@@ -1920,13 +2029,15 @@ job's content, so one job can be written again at another scale.
        both modes behind it, aborted once 10% to 90% of a symbol's records
        have been read: ABORTED records and prefixes, dropped jobs without
        writes, ABORT_DONE; then a DFT-spread and a CP-OFDM job checked
-       against the model
+       against the model. At least one job of the three rounds must end
+       ABORTED
      - 1 2
      - R8
    * - ``dfts_reset_traffic``
      - reset while 10% to 90% of the first symbol of a 4 × 1,200 or
        1 × 3,240 job has been read, registers back at reset, no write to
-       old buffers, then DFT-spread and CP-OFDM jobs checked
+       old buffers from the cycle ``rst_n`` falls, then DFT-spread and
+       CP-OFDM jobs checked
      - 1 2
      - R10
    * - ``dfts_mixed_traffic``
@@ -1965,7 +2076,8 @@ job's content, so one job can be written again at another scale.
        of both engines, aly_idft and aly_white open. Half the aborts follow
        a write of ENGINE_MODE 1. Then the checks of ``job_abort``, PM_STATUS
        settled (DFTS_ON and QUIESCE clear, the pair's gates closed, the
-       engine count of the mode) and a job of each mode checked
+       engine count of the mode) and a job of each mode checked. At least
+       one job of the four rounds must end ABORTED
      - 1 2
      - R8
    * - ``dfts_reset_quiesce``
@@ -2453,7 +2565,9 @@ observe is listed with the reason.
        ``job_reset_quiesce``
    * - no write of traffic in flight at reset reaches memory after it
      - Reset
-     - ``job_reset_traffic``, ``dfts_reset_traffic``
+     - ``job_reset_traffic``, ``dfts_reset_traffic``, ``job_reset_quiesce``,
+       ``dfts_reset_quiesce``, ``pm_gates`` (every write region closed from
+       the cycle ``rst_n`` falls)
    * - reset value of every register
      - Register map
      - ``reg_reset_values``
