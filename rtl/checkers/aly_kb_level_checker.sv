@@ -31,6 +31,10 @@ module aly_kb_level_checker
     input slot_t                       phase,
     input logic                        up_reserve_valid,
     input slot_t                       up_reserve_slot,
+    input logic     [             1:0] up_lane_valid,
+    input logic                        up_done,
+    input slot_t                       up_slot,
+    input rank_t                       up_rank,
     input logic     [             1:0] expand_lane_valid,
     input slot_t                       expand_slot,
     input logic     [     STORE_W-1:0] expand_store,
@@ -281,6 +285,13 @@ module aly_kb_level_checker
         run && up_reserve_valid |-> 32'(up_reserve_slot) == (32'(phase) + SLOTS - 1) % SLOTS)
     else $error("aly_kb_level: reservation out of step with the level's phase");
 
+    // The upstream level emits a slot's survivors two phases after its
+    // own turn of the slot, which is one phase before this level's turn.
+    a_lane_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        run && (|up_lane_valid || up_done) |-> 32'(up_slot) == (32'(phase) + 1) % SLOTS)
+    else $error("aly_kb_level: survivors out of step with the level's phase");
+
     // a full slot takes a reservation only for a selection already running
     a_reserve_early :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,6 +363,17 @@ module aly_kb_level_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       run && |expand_lane_valid |-> expand_lane_valid[0] && !expand_rank[0])
   else $error("aly_kb_level: parent pair split or starting at an odd rank");
+
+  // Parents come in pairs from rank 0 up, and a pair is split only by the
+  // vector's done. They never outnumber the parents of a store, and the
+  // pair that fills the store ends the vector.
+  a_lane_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && |up_lane_valid |-> up_lane_valid[0] && !up_rank[0]
+      && (up_lane_valid[1] || up_done)
+      && 32'(up_rank) + ones(up_lane_valid) <= PARENTS
+      && (32'(up_rank) + ones(up_lane_valid) < PARENTS || up_done))
+  else $error("aly_kb_level: parents split, beyond the store or past the last pair");
 
   // operands of an absent layer's level keep their values
   a_isolate_expand :
