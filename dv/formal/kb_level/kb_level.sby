@@ -1,20 +1,28 @@
 # Selection of one K-best level: every vector keeps exactly its K smallest children
 [tasks]
-prove
-cover
+prove: default
+cover: default
+wide
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
+wide: mode prove
+wide: depth 2
 cover: mode cover
-cover: depth 30
+cover: depth 24
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
+wide: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang --top aly_kb_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_level_formal.sv aly_kb_level_order_bind.sv
+# The level only compares and copies distances, so 3-bit distances give
+# every order of the followed vector's 8 children, ties included. Task
+# wide takes them at their full 24 bits, in about twice the time.
+prove: read_slang -G DISTANCE_BITS=3 --top aly_kb_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_level_formal.sv aly_kb_level_order_bind.sv
+wide: read_slang --top aly_kb_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_level_formal.sv aly_kb_level_order_bind.sv
 cover: read_slang -G ONE_VECTOR=1 --top aly_kb_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_level_formal.sv aly_kb_level_order_bind.sv
 prep -top aly_kb_level_formal
 # The children's distances come from the harness, so the expansion and the
