@@ -1,7 +1,7 @@
 # Selection of one K-best level: every vector keeps exactly its K smallest children
 [tasks]
 prove: default
-cover: default
+cover
 wide
 
 [options]
@@ -11,6 +11,8 @@ wide: mode prove
 wide: depth 2
 cover: mode cover
 cover: depth 24
+# writing the witness takes minutes, so it is kept to the witness files
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
