@@ -294,11 +294,12 @@ module aly_kb_level_formal
     end
   end
 
-  // Environment: reset comes once, the tracked vector's children stay fixed
-  // and come in non-decreasing distance per parent, and the upstream level
-  // keeps its phase and pair rules (a_reserve_phase, a_lane_phase and
-  // a_lane_pairs in aly_kb_level_checker). With two parents per store each
-  // vector's parents therefore come as one pair with its done.
+  // Environment: reset comes once, the tracked vector's children stay fixed,
+  // fit DISTANCE_BITS and come in non-decreasing distance per parent, and
+  // the upstream level keeps its phase and pair rules (a_reserve_phase,
+  // a_lane_phase and a_lane_pairs in aly_kb_level_checker). With two
+  // parents per store each vector's parents therefore come as one pair
+  // with its done.
   always_comb begin
     assume (first_q != rst_n);
     if (!first_q) begin
