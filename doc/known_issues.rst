@@ -99,8 +99,8 @@ Weaknesses
      - ``dv/formal/wr_order``, the write order proof in CI, is bounded: depth 11 for each write and depth 19 for completion, because step 12 of the per-write checks did not finish in 5 minutes. Within depth 19 the completion task checks the done pulse but not the idle unit. An unbounded proof is written in ``dv/formal/wr_stream``. It is meant to prove the checker's own ``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` for two contexts by k-induction, strengthened by the state lemmas ``a_input_state`` to ``a_stream_state`` of ``aly_wr_checker``. It is not closed. Its base case passes at depth 2. Induction at depth 2 failed once, on ``a_ring_state``, because the lemma's beat total was 7 bits wide and wrapped in an unreachable state. After the total was widened, the second run failed after 40 minutes on ``a_response_state``. The same lemma then failed in ``dv/tb/wr/run.sh`` on every seed, which traced the fault to the lemma itself: it took the distance of a write from the end of the checker's queue at 8 bits instead of 5, so a queue that had wrapped gave a wrong issue number. With that fixed (commit eb70727) the lemmas hold in simulation. The third run ended after 360 s, with the load lower, on ``a_stream_order`` itself, because no lemma tied the low address bits of an issued LLR write to zero. That lemma, and one that excludes the unused write kind 3 from the checker's queue, were added in commit 7874bc7. The run on that commit passed its base case at depth 2, and its induction step had not ended after 11 minutes, when it was stopped for lack of time. Building the model takes Yosys about 40 s of CPU time, and each run took 6 to 40 minutes of wall-clock time, depending on the load, so even a closed proof would not meet the 600 s limit of ``make formal`` on a loaded host. The folder therefore holds an ``OUTSIDE_CI`` file. The lemmas hold in the three seeds of ``dv/tb/wr/run.sh``, but they fail in most top-level tests of both builds (``job_field_corners`` seed 1 of the small build stops at cycle 980 on ``a_job_state``, ``a_input_state`` and six others), so they are read only with ``ALY_FORMAL`` defined and run in the harness alone. Each of them therefore holds at most under the harness's environment, and which lemma or which assumption is wrong has not been traced. Longer streams and a full beat buffer are otherwise left to simulation.
    * - record-after-response proof outside CI
      - ``dv/formal/wr_record`` proves by k-induction on ``aly_wr_issue`` that a record is issued only when none of its job's LLR writes waits for a response and that no LLR write of the job follows it (``a_record_after_b`` and ``a_record_last`` in ``aly_wr_checker``). The proof passes with bitwuzla in 1,440 s of wall-clock time on the loaded machine, over the 600 s limit, so it runs outside CI. It covers the issue stage alone, with the burst FIFOs and the job-end FIFO replaced by an environment that offers a job end only with its own job-end entry, and it follows two contexts.
-   * - K-best level proof not closed
-     - ``dv/formal/kb_level`` is meant to prove that every vector on level 1 keeps exactly its K smallest children, with 2 parents, K = 4 and 2 or 4 points. Its base case holds to depth 4, but k-induction still fails on its own strengthening lemmas, and its cover task did not reach the vector's last turn within 10 minutes, so it runs outside CI. It also leaves out the early reservation, because a free upstream can send parents sooner than the real upstream level, and it assumes that each parent's children come in non-decreasing distance. That a level keeps the K smallest therefore rests on ``a_merge_top_two``, ``a_merge_leaves``, ``a_vector_order`` and ``a_vector_count`` in simulation and on the model comparison. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
+   * - K-best level proof at one small size
+     - ``dv/formal/kb_level`` proves by k-induction that a vector on level 1 keeps exactly its K smallest children, with the early reservation, for 2 parents per store, K = 4 and 2 or 4 points. Larger stores, K of 8 and 16, 8 or more points and the levels above were not run. The expansion and the next-child arithmetic are cut loose, so the proof takes each parent's children as non-decreasing in distance and as many as its points, which ``a_merge_leaves`` and the model comparison check in simulation only, and it leaves the survivors' symbols to the model comparison. The CI task takes the followed vector's distances as 3-bit values, which give every order of its children. Task ``wide`` proves the same with 24-bit distances and task ``cover`` reaches the vector's last turn, and both are run by hand only, because ``wide`` took 247 s to 483 s on the loaded machine and ``cover`` spends minutes writing its witness. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
    * - seed rule proof
      - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1), ``kb_seed_list`` and ``kb_seed_head``, which shows that no list head is overwritten before it is read. The step that joins the levels, that a forward between levels always finds a free store, is checked in simulation only, because it depends on the launch timing of two levels and on the early reservation, which no single-level proof can see. Larger K and layer counts were not run.
    * - line coverage and its exclusions

@@ -4083,9 +4083,9 @@ Formal proofs
 
 SymbiYosys proves, at small sizes, the properties that simulation misses
 most easily: write order, the top-two selection of the K-best tree, the
-lifetime of a list head and the quiesce bound. A proof of a whole K-best
-level's survivors and an unbounded proof of the write order are written
-but not yet closed. A proof that records follow the responses of their
+lifetime of a list head, the quiesce bound and the survivors of a whole
+K-best level. An unbounded proof of the write order is written but not
+yet closed. A proof that records follow the responses of their
 jobs' writes is closed, but too slow for CI on a loaded machine. Each harness lives in its own folder under ``dv/formal``
 with one ``.sby`` file. Through ``read_slang`` Yosys takes only a clocked
 ``assert property`` of one expression, so every property is written as
@@ -4152,6 +4152,13 @@ Proofs in CI
      - unbounded, k-induction at depth 3
      - 109 s
      - ``a_merge_top_two``, ``a_merge_leaves`` in ``aly_kb_level_checker``
+   * - a vector on a K-best level keeps exactly its K smallest children, in key order, and ends at its target
+     - ``kb_level``, ``prove``
+     - ``aly_kb_level``, level 1, 2 parents per store, K = 4, 3-bit distances of the followed vector
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 2
+     - 106 s
+     - ``a_merge_top_two``, ``a_vector_order``, ``a_vector_count`` in ``aly_kb_level_checker``
    * - a quiesce or reopen lasts at most 2 idle cycles
      - ``pm_quiesce``
      - ``aly_pm_quiesce`` with two gates
@@ -4177,6 +4184,10 @@ folders it ran: ``pm_quiesce`` 7 s, ``kb_seed_prep`` 98 s, ``kb_merge``
 changed since it passed in 57 s, so on a loaded host it can fail for lack
 of time. ``wr_order`` and
 ``kb_seed_level`` were not run again.
+
+The ``kb_level`` time in the table is from ``make formal PROOFS=kb_level`` with
+``ALY_BUILD_JOBS=1`` at commit add6bd3, run alone while synthesis runs
+held the load average near 14. Its largest process peaked at 101 MB.
 
 Write order
 ~~~~~~~~~~~
@@ -4356,53 +4367,121 @@ simulation only.
 
 With 8 parents the base case did not finish within 5 minutes, so larger K
 is left to the checker. That the turns of a vector together keep its K
-smallest children is the aim of the level proof below, which is not yet
-closed. The top-level tests
+smallest children is proved by the level proof below. The top-level tests
 hold the RTL to the model, whose survivors ``test_kbest`` compares with a
 brute-force enumeration.
 
 Level selection
 ~~~~~~~~~~~~~~~
 
-``aly_kb_level_formal`` drives level 1 of an engine with ``NUM_LAYERS`` 2
-and 2 parents per store from free inputs, as ``kb_seed_level`` does, and
-follows one vector, the only one with its id. The vector has 1 or 2
-parents, K = 4 and 2 or 4 points per parent. Its children's distances are
-free 24-bit constants, non-decreasing over each parent's children, which
-is the order the expansion and the next-child step produce. The harness
-cuts the expansion's data outputs and the next-child arithmetic loose and
-supplies those distances in their place: each parent enters with its first
-two children, and each refill brings the next children of the parents that
-gave survivors. The selection itself, the parent stores, the top-two tree,
-the survivor count and the refill routing are the RTL's.
+``dv/formal/kb_level`` proves that a vector on a whole ``aly_kb_level``
+keeps exactly its K smallest children. ``aly_kb_level_formal`` drives
+level 1 of an engine with ``NUM_LAYERS`` 2, 2 parents per store and 2
+stores per slot from free inputs, and follows one vector, chosen freely
+at its forward (``track_start``). The vector has 1 or 2 parents, K = 4
+and 2 or 4 points per parent, so up to 8 children. The harness cuts the
+expansion's data outputs and the next-child arithmetic loose and supplies
+the children's distances in their place: each parent enters with its
+first two children, and each refill brings the next children of the
+parents that gave survivors. The selection itself, the parent stores, the
+top-two tree, the survivor count, the refill routing, the launch and the
+store bookkeeping are the RTL's.
 
 For every turn of the vector the proof checks that the first survivor is
 the child of smallest key (distance, parent rank, child rank) among those
 not yet taken, that a second is taken exactly when one is left and the
-target is not reached, and that it is then the next smallest. The vector
-must end on the turn that reaches min(K, parents · points), and no turn of
-it may follow. Together these would say that its survivors are exactly its K
-smallest children in key order, for every distance the level can hold.
+target is not reached, and that it is then the next smallest
+(``a_turn_pair``). The vector ends on exactly the turn that reaches
+min(K, parents · points) (``a_turn_count``), and ``a_turn_smallest``
+checks the harness's own model against every child not yet taken.
+Together they say that the vector's survivors are its K smallest children,
+in key order.
 
-The environment sends the vector's parents as one pair with its done and
-every other vector's parents only between its forward and its done, and
-reserves a store only while one is empty. The early reservation is left
-out because whether the selecting vector ends before the new parents
-arrive depends on the timing of the real upstream level, which a free
-environment does not have. Rounds of other vectors, whose children are
-free, are assumed to find a candidate. The induction is strengthened by
-lemmas that tie the vector's store to the model's next child of each
-parent, before and after each refill lands, and that keep the expansion
-pipeline and the slot occupancy consistent.
+The environment keeps the following rules. Apart from the reset, each of
+them is an assertion of ``aly_kb_level_checker`` or
+``aly_kb_order_checker``, which are bound in every simulation:
 
-The proof is not closed. Its base case holds to depth 4, and
-k-induction at depth 4 still fails, each time on a strengthening lemma in
-a state that the lemmas written so far do not exclude, most recently in
-the cycle that launches the followed vector. No counterexample from reset
-has been found. A run takes 3 to 9 minutes on the loaded machine, and the cover task, which must reach
-the vector's last turn at about step 20, did not finish within 10 minutes,
-so the folder holds an ``OUTSIDE_CI`` file and ``make formal`` skips it.
-Run it with ``sby -f kb_level.sby prove`` from its folder.
+* reset comes once, in the first cycle;
+* slots are in range, a reservation finds a free store (``up_slot_free``),
+  and per slot a forward and the done of that vector alternate, with a
+  survivor in lane 0 at the done (``a_order_in``);
+* a store is reserved with the forward, for the slot one phase behind the
+  level's phase (``a_reserve_phase``), and survivors arrive for the slot
+  one phase ahead of it (``a_lane_phase``);
+* parents come in pairs from rank 0 up, a pair is split only at the done,
+  they never outnumber the parents of a store, and the pair that fills the
+  store ends the vector (``a_lane_pairs``), so with 2 parents per store
+  each vector's parents come as one pair with its done;
+* every round of another vector, whose children are free, finds a
+  candidate (``a_round_finds``).
+
+The early reservation is included: a slot with both stores in use takes a
+third vector while its selection has at most 4 survivors to go. The
+followed vector's children keep fixed distances, non-decreasing over each
+parent's children, which is the order that the expansion and the
+next-child step produce and that ``a_merge_leaves`` asserts in simulation,
+and each parent has as many children as points.
+
+In the ``prove`` task the followed vector's distances are 3-bit values.
+Apart from the next-child step, which is cut loose, the level does no
+arithmetic on distances. The top-two tree compares them with ``<=``, the
+stores and pipeline registers copy them, and the tree compares only
+children of one store. Renaming one vector's distances by an
+order-preserving map therefore changes no decision of the level, and 8
+values give 8 children every order, ties included. The ``wide`` task runs
+the same proof with 24-bit distances, which takes about twice as long.
+
+The phase rules lock every stage of the selection loop and of the
+expansion to one slot, so the strengthening lemmas name the phase at
+which each slot is in each stage (``a_level_state``): the tree, result and
+refill stages of a selecting slot, the expansion stages with one pair and
+its done each, a store that is complete exactly when its parents are
+loaded, and a selection that stops at its target. For the early
+reservation, a pair for a selecting store is only in the first three
+expansion stages during that selection's last turn, and a vector reserved
+into a selecting store waits only while that selection has at most 4, and
+after its next turn at most 2, survivors to go. ``a_track_state`` follows
+the vector from its forward through the expansion, by its age there, into
+its store, and ties the store to the model's next two children of each
+parent, before and after each refill lands. The lemmas of
+``aly_kb_order_checker`` are asserted as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - result
+     - wall-clock time
+   * - ``prove``
+     - smtbmc bitwuzla
+     - pass, k-induction at depth 2
+     - 106 s
+   * - ``wide``
+     - smtbmc bitwuzla
+     - pass, k-induction at depth 2
+     - 247 s
+   * - ``cover``
+     - smtbmc bitwuzla
+     - ``c_done``, the last turn of a vector with 2 parents and 4 points, reached at step 23
+     - 899 s
+
+The times are the wall-clock times that SymbiYosys reported, on the
+harness of commit 6b09b89, which has changed since in comments only.
+``prove`` ran in ``make formal PROOFS=kb_level`` at commit add6bd3, and
+``wide`` and ``cover`` ran from the folder with ``sby -f kb_level.sby
+wide`` and ``sby -f kb_level.sby cover``, while synthesis runs held the
+load average near 14. An earlier run of the ``wide`` induction alone took
+483 s with three more solvers beside it. The cover task found its witness
+after 79 s of engine time and spent the rest writing the witness files,
+with a peak of 268 MB. ``make formal`` runs ``prove`` only, because
+``wide`` can take near the 600 s limit on a loaded host and ``cover``
+takes longer than it.
+
+The proof covers level 1 with 2 parents per store and K = 4 only. Larger
+stores, K of 8 and 16, 8 or more points and the levels above were not run.
+The symbols and paths of the survivors are cut loose with the path RAMs and
+are left to the model comparison of the unit and top-level tests.
 
 In simulation, ``aly_kb_level_checker`` states the same result for every
 vector from the other side: every turn is the top two of its leaves
@@ -4440,6 +4519,9 @@ Each proof was run once on a copy with a fault, which it must reject.
    * - ``wr_record``, ``prove``
      - ``aly_wr_issue`` issues a record without waiting for ``slot_acked_q``
      - the induction fails on ``a_record_after_b`` (yices), and in bounded mode the same assertion fails at step 4
+   * - ``kb_level``, ``prove``
+     - ``cand_better`` in ``aly_kb_pkg`` lets the right candidate win ties
+     - the induction fails on ``a_track_state``, and a bounded run from reset with ``ONE_VECTOR`` and ``TIED`` set, whose two parents have the same distances, fails the same assertion at step 17
 
 The checker assertions were tried the same way in simulation. With the tie
 fault in a copy, ``dv/tb/run_unit_tests.sh kb_tie`` stopped on

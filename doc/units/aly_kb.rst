@@ -563,9 +563,18 @@ valid leaf of smaller key (distance, parent rank, child rank). Over the
 turns of one vector, ``a_vector_order`` asserts that no survivor is smaller
 than an earlier one and ``a_vector_count`` that the vector ends exactly at
 its target, so its survivors are its K smallest children. The tree result
-is proved for four parents in ``dv/formal/kb_merge`` (see the Formal
-proofs section of ``verification.rst``, which also describes the level
-proof that is not yet closed).
+is proved for four parents in ``dv/formal/kb_merge``, and the survivors of
+a whole level for 2 parents per store and K = 4 in ``dv/formal/kb_level``
+(see the Formal proofs section of ``verification.rst``).
+
+The same checker holds the rules by which a level above hands on its
+survivors, which the level proof takes as given. ``a_lane_phase`` asserts
+that survivors arrive for the slot one phase ahead of the level's own
+phase, and ``a_lane_pairs`` that parents arrive in pairs from rank 0 up,
+that a pair is split only at the vector's done, that they never outnumber
+the parents of a store and that the pair that fills the store comes with
+the done. Level 0 takes its root from the preparation, not from a level,
+so it is exempt from ``a_lane_phase``.
 
 The seed rule is checked on every list an engine emits
 (``a_seed_entry``). The checker writes the seed of each accepted vector,
