@@ -4536,7 +4536,11 @@ would need about 140 steps to reach a head write at an id whose head has
 not been read, so ``a_head_kept`` itself has not been seen to fail. The
 simulation assertions added with it (``a_flight_count``, ``a_head_kept``,
 ``a_vector_order``, ``a_vector_count``) hold in the ``kb`` unit tests and
-have not been tried against a fault.
+have not been tried against a fault. ``a_lane_phase`` and
+``a_lane_pairs`` hold in the ``kb`` and ``kb_small`` unit tests
+(``dv/tb/run_unit_tests.sh kb``, 27 runs at commit 5596039). They have not
+yet run in the top-level tests and have not been tried against a fault
+either.
 
 Continuous integration
 ----------------------
