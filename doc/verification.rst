@@ -4521,7 +4521,7 @@ Each proof was run once on a copy with a fault, which it must reject.
      - the induction fails on ``a_record_after_b`` (yices), and in bounded mode the same assertion fails at step 4
    * - ``kb_level``, ``prove``
      - ``cand_better`` in ``aly_kb_pkg`` lets the right candidate win ties
-     - the induction fails on ``a_track_state``, and a bounded run from reset with ``ONE_VECTOR`` and ``TIED`` set, whose two parents have the same distances, fails the same assertion at step 17
+     - the induction fails on ``a_track_state``, and a bounded run from reset with ``ONE_VECTOR`` and ``TIED`` set, whose two parents have the same distances, fails the same assertion at step 17, while the same bounded run to depth 24 passes on the unchanged RTL
 
 The checker assertions were tried the same way in simulation. With the tie
 fault in a copy, ``dv/tb/run_unit_tests.sh kb_tie`` stopped on
