@@ -4408,7 +4408,7 @@ them is an assertion of ``aly_kb_level_checker`` or
 * a store is reserved with the forward, for the slot one phase behind the
   level's phase (``a_reserve_phase``), and survivors arrive for the slot
   one phase ahead of it (``a_lane_phase``);
-* parents come in pairs from rank 0 up, a pair is split only at the done,
+* parents come in pairs at even ranks, a pair is split only at the done,
   they never outnumber the parents of a store, and the pair that fills the
   store ends the vector (``a_lane_pairs``), so with 2 parents per store
   each vector's parents come as one pair with its done;
@@ -4461,6 +4461,10 @@ parent, before and after each refill lands. The lemmas of
      - smtbmc bitwuzla
      - pass, k-induction at depth 2
      - 247 s
+   * - ``level3``
+     - smtbmc bitwuzla
+     - pass, k-induction at depth 2
+     - 175 s
    * - ``cover``
      - smtbmc bitwuzla
      - ``c_done``, the last turn of a vector with 2 parents and 4 points, reached at step 23
@@ -4471,15 +4475,20 @@ harness of commit 6b09b89, which has changed since in comments only.
 ``prove`` ran in ``make formal PROOFS=kb_level`` at commit add6bd3, and
 ``wide`` and ``cover`` ran from the folder with ``sby -f kb_level.sby
 wide`` and ``sby -f kb_level.sby cover``, while synthesis runs held the
-load average near 14. An earlier run of the ``wide`` induction alone took
+load average near 14. ``level3`` ran with ``sby -j 1 -f kb_level.sby
+level3`` at commit d9aab8a, with its base case and induction one after
+the other. An earlier run of the ``wide`` induction alone took
 483 s with three more solvers beside it. The cover task found its witness
 after 79 s of engine time and spent the rest writing the witness files,
 with a peak of 268 MB. ``make formal`` runs ``prove`` only, because
 ``wide`` can take near the 600 s limit on a loaded host and ``cover``
 takes longer than it.
 
-The proof covers level 1 with 2 parents per store and K = 4 only. Larger
-stores, K of 8 and 16, 8 or more points and the levels above were not run.
+Task ``level3`` runs the same proof on level 3, the last level of the
+engine, with 3-bit distances. The levels differ only in the widths of the
+row and path data, which the proof cuts loose. The proof covers 2 parents
+per store and K = 4 only. Larger stores, K of 8 and 16, 8 or more points
+and level 2 were not run.
 The symbols and paths of the survivors are cut loose with the path RAMs and
 are left to the model comparison of the unit and top-level tests.
 

@@ -570,7 +570,7 @@ a whole level for 2 parents per store and K = 4 in ``dv/formal/kb_level``
 The same checker holds the rules by which a level above hands on its
 survivors, which the level proof takes as given. ``a_lane_phase`` asserts
 that survivors arrive for the slot one phase ahead of the level's own
-phase, and ``a_lane_pairs`` that parents arrive in pairs from rank 0 up,
+phase, and ``a_lane_pairs`` that parents arrive in pairs at even ranks,
 that a pair is split only at the vector's done, that they never outnumber
 the parents of a store and that the pair that fills the store comes with
 the done. Level 0 takes its root from the preparation, not from a level,
