@@ -4478,7 +4478,7 @@ wide`` and ``sby -f kb_level.sby cover``, while synthesis runs held the
 load average near 14. ``level3`` ran with ``sby -j 1 -f kb_level.sby
 level3`` at commit d9aab8a, with its base case and induction one after
 the other. An earlier run of the ``wide`` induction alone took
-483 s with three more solvers beside it. The cover task found its witness
+483 s with two other proof runs beside it. The cover task found its witness
 after 79 s of engine time and spent the rest writing the witness files,
 with a peak of 268 MB. ``make formal`` runs ``prove`` only, because
 ``wide`` can take near the 600 s limit on a loaded host and ``cover``
