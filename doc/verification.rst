@@ -4547,9 +4547,11 @@ simulation assertions added with it (``a_flight_count``, ``a_head_kept``,
 ``a_vector_order``, ``a_vector_count``) hold in the ``kb`` unit tests and
 have not been tried against a fault. ``a_lane_phase`` and
 ``a_lane_pairs`` hold in the ``kb`` and ``kb_small`` unit tests
-(``dv/tb/run_unit_tests.sh kb``, 27 runs at commit 5596039). They have not
-yet run in the top-level tests and have not been tried against a fault
-either.
+(``dv/tb/run_unit_tests.sh kb``, 27 runs at commit 5596039) and in the
+small build's top-level tests ``job_random``, ``job_corners`` and
+``job_two_codewords`` with seed 1 (``dv/tb/top/run_tests.sh small --run``
+at commit 56ecf1b). The other top-level tests were not run with them, and
+they have not been tried against a fault either.
 
 Continuous integration
 ----------------------
