@@ -4550,8 +4550,8 @@ have not been tried against a fault. ``a_lane_phase`` and
 (``dv/tb/run_unit_tests.sh kb``, 27 runs at commit 5596039) and in the
 small build's top-level tests ``job_random``, ``job_corners`` and
 ``job_two_codewords`` with seed 1 (``dv/tb/top/run_tests.sh small --run``
-with the RTL and checkers of 5596039). The other top-level tests were not run with them, and
-they have not been tried against a fault either.
+with the RTL and checkers of 5596039). The other top-level tests were not
+run with them, and they have not been tried against a fault either.
 
 Continuous integration
 ----------------------
