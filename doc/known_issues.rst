@@ -100,7 +100,7 @@ Weaknesses
    * - record-after-response proof outside CI
      - ``dv/formal/wr_record`` proves by k-induction on ``aly_wr_issue`` that a record is issued only when none of its job's LLR writes waits for a response and that no LLR write of the job follows it (``a_record_after_b`` and ``a_record_last`` in ``aly_wr_checker``). The proof passes with bitwuzla in 1,440 s of wall-clock time on the loaded machine, over the 600 s limit, so it runs outside CI. It covers the issue stage alone, with the burst FIFOs and the job-end FIFO replaced by an environment that offers a job end only with its own job-end entry, and it follows two contexts.
    * - K-best level proof at one small size
-     - ``dv/formal/kb_level`` proves by k-induction that a vector on level 1 keeps exactly its K smallest children, with the early reservation, for 2 parents per store, K = 4 and 2 or 4 points, and task ``level3`` proves the same for level 3. Larger stores, K of 8 and 16, 8 or more points and level 2 were not run. The expansion and the next-child arithmetic are cut loose, so the proof takes each parent's children as non-decreasing in distance and as many as its points, which ``a_merge_leaves`` and the model comparison check in simulation only, and it leaves the survivors' symbols to the model comparison. The CI task takes the followed vector's distances as 3-bit values, which give every order of its children. Task ``wide`` proves the same with 24-bit distances and task ``cover`` reaches the vector's last turn. These and ``level3`` are run by hand only, because ``wide`` took 247 s to 483 s on the loaded machine and ``cover`` took 899 s, most of it writing its witness files. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
+     - ``dv/formal/kb_level`` proves by k-induction that a vector on level 1 keeps exactly its K smallest children, with the early reservation, for 2 parents per store, K = 4 and 2 or 4 points, and task ``level3`` proves the same for level 3. Larger stores, K of 8 and 16, 8 or more points and level 2 were not run. The expansion and the next-child arithmetic are cut loose, so the proof takes each parent's children as non-decreasing in distance and as many as its points, which ``a_merge_leaves`` and the model comparison check in simulation only, and it leaves the survivors' symbols to the model comparison. The CI task takes the followed vector's distances as 3-bit values, which give every order of its children. Task ``wide`` proves the same with 24-bit distances and task ``cover`` reaches the vector's last turn. Both are run by hand only, because ``wide`` took 247 s to 483 s on the loaded machine and ``cover`` took 899 s, most of it writing its witness files. ``level3`` (175 s) is run by hand as well, to keep ``make formal`` short. ``dv/formal/kb_merge`` proves the tree alone for 4 parents with the tree loaded every cycle, because held results and 8 or more parents did not finish in 5 minutes.
    * - seed rule proof
      - The seed rule is proved by k-induction at ``NUM_LAYERS`` 2 and K = 4 in ``dv/formal/kb_seed_prep``, ``kb_seed_level`` (levels 0 and 1), ``kb_seed_list`` and ``kb_seed_head``, which shows that no list head is overwritten before it is read. The step that joins the levels, that a forward between levels always finds a free store, is checked in simulation only, because it depends on the launch timing of two levels and on the early reservation, which no single-level proof can see. Larger K and layer counts were not run.
    * - line coverage and its exclusions
