@@ -4482,7 +4482,7 @@ the other. An earlier run of the ``wide`` induction alone took
 after 79 s of engine time and spent the rest writing the witness files,
 with a peak of 268 MB. ``make formal`` runs ``prove`` only, because
 ``wide`` can take near the 600 s limit on a loaded host and ``cover``
-takes longer than it.
+takes longer than it, and ``level3`` is left out to keep the run short.
 
 Task ``level3`` runs the same proof on level 3, the last level of the
 engine, with 3-bit distances. The levels differ only in the widths of the
