@@ -571,15 +571,22 @@ assumptions. The netlist reset check uses its own models
 Results
 ~~~~~~~
 
-Every unit of both builds was synthesized from commit e8ae259, all runs
-started together on an 8-core machine (``NUM_CORES=2 scripts/synth.sh
-<build> <work> <units>``, one work folder per group of units). Cells, area
-and macros come from ``synth_stat.txt``, flop bits are the flop cells of
-the netlist, multipliers come from the census, and the run time is that of
-the flow. The worst setup slack at the slow corner is from the timing of
-the same netlists with the SDC of the current commit (``ALY_NETLISTS="<runs
-of e8ae259>" scripts/synth.sh <build> <work> <units>``). The RTL of every
-unit is that of the current commit (see Boundary check).
+Every unit of both builds except the K-best engine was synthesized from
+commit 7316cf3, and the engine of both builds from commit d1f54d0, which
+adds the three area changes of the engine (Area account, Changes). The
+runs started together on an 8-core machine (``NUM_CORES=2 scripts/synth.sh
+<build> <work> <units>``, one work folder per group of units, the groups
+on six cores). Cells, area and macros come from ``synth_stat.txt``, flop
+bits are the flop cells of the netlist, multipliers come from the census,
+and the run time is that of the flow. The worst setup slack is that of
+``scripts/synth.sh`` at the slow corner with the SDC of the current
+commit. No file of the synthesis file lists has changed since these
+commits, and the only change to ``syn/config.mk`` in between concerned the
+large ``aly_mmse``, which has no netlist, so the figures hold for the
+current RTL. Every unit of 7316cf3 gave the same cells, area and slack as
+its run on commit e8ae259 with the current SDC, except the large
+``aly_qr``, whose run was stopped (below). Its row is that of commit
+e8ae259, whose ``aly_qr`` RTL is the current one.
 
 .. list-table::
    :header-rows: 1
@@ -610,7 +617,7 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 1
      - +35.3
-     - 0
+     - 2
    * - ``aly_rd``
      - large
      - 135,134
@@ -619,7 +626,7 @@ unit is that of the current commit (see Boundary check).
      - 8
      - 42
      - +74.5
-     - 16
+     - 31
    * - ``aly_wr``
      - large
      - 31,363
@@ -628,7 +635,7 @@ unit is that of the current commit (see Boundary check).
      - 12
      - 2
      - +71.8
-     - 2
+     - 4
    * - ``aly_llr``
      - large
      - 105,547
@@ -637,7 +644,7 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 32
      - +77.5
-     - 12
+     - 34
    * - ``aly_lin``
      - large
      - 152,167
@@ -646,7 +653,7 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 72
      - +43.1
-     - 24
+     - 28
    * - ``aly_idft``
      - large
      - 174,775
@@ -655,7 +662,7 @@ unit is that of the current commit (see Boundary check).
      - 80
      - 83
      - +110.3
-     - 25
+     - 26
    * - ``aly_white``
      - large
      - 193,438
@@ -664,7 +671,7 @@ unit is that of the current commit (see Boundary check).
      - 11
      - 59
      - +57.5
-     - 41
+     - 31
    * - ``aly_mmse``
      - large
      - not finished
@@ -700,16 +707,16 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 0
      - +144.2
-     - 0
+     - 1
    * - ``aly_kb``
      - large
-     - 1,354,657
-     - 188,678
+     - 1,132,327
+     - 163,843
      - 125,930
      - 66
-     - 232
-     - +72.2
-     - 203
+     - 176
+     - +72.1
+     - 195
    * - ``aly_cfg``
      - small
      - 12,479
@@ -727,7 +734,7 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 1
      - +87.2
-     - 0
+     - 1
    * - ``aly_rd``
      - small
      - 86,395
@@ -736,7 +743,7 @@ unit is that of the current commit (see Boundary check).
      - 8
      - 26
      - +74.5
-     - 10
+     - 20
    * - ``aly_wr``
      - small
      - 30,012
@@ -745,7 +752,7 @@ unit is that of the current commit (see Boundary check).
      - 12
      - 2
      - +70.0
-     - 2
+     - 3
    * - ``aly_llr``
      - small
      - 60,669
@@ -754,7 +761,7 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 16
      - +77.5
-     - 7
+     - 11
    * - ``aly_lin``
      - small
      - 85,337
@@ -763,7 +770,7 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 36
      - +68.7
-     - 13
+     - 34
    * - ``aly_mmse``
      - small
      - 379,152
@@ -772,7 +779,7 @@ unit is that of the current commit (see Boundary check).
      - 14
      - 104
      - +103.9
-     - 80
+     - 109
    * - ``aly_qr``
      - small
      - 275,611
@@ -781,7 +788,7 @@ unit is that of the current commit (see Boundary check).
      - 53
      - 62
      - +80.7
-     - 53
+     - 42
    * - ``aly_kb_dispatch``
      - small
      - 22,150
@@ -799,23 +806,29 @@ unit is that of the current commit (see Boundary check).
      - 0
      - 0
      - +210.2
-     - 0
+     - 1
    * - ``aly_kb``
      - small
-     - 439,296
-     - 61,651
+     - 379,322
+     - 55,047
      - 40,509
      - 26
-     - 88
+     - 60
      - +52.2
-     - 83
+     - 90
 
 
-The large build's ``aly_mmse`` was still being mapped by ABC, one kept
-submodule at a time, when these results were taken (after 3.5 hours, in
-its seventh submodule), so its timing with the current RTL is not known.
-Its run on older RTL met the clock with +240 ps and the earlier SDC.
-``known_issues.rst`` lists it.
+The large build's ``aly_mmse`` has no netlist of the current RTL. Its run
+on commit e8ae259 was still being mapped by ABC, one kept submodule at a
+time, after 3.5 hours, in its seventh submodule. A run of 7316cf3 with the
+flow's area script in place of the speed script was stopped after 42
+minutes in ABC on the apply stage (``aly_mmse_apply``, one module of about
+441,000 generic cells), which had grown to 9.4 GB while the machine ran
+out of memory. Its run on older RTL met the clock with +240 ps and the
+earlier SDC. The large ``aly_qr`` of 7316cf3 was stopped after 199 minutes
+in ABC on the update stage of its step 0, the twelfth of its kept
+submodules, to free the cores for other work, so its row is that of
+e8ae259. ``known_issues.rst`` lists both.
 
 Three units first missed on ports that the SDC still budgeted as
 registered: the large ``aly_qr`` on ``busy`` (−172.6 ps) and on
@@ -823,7 +836,7 @@ registered: the large ``aly_qr`` on ``busy`` (−172.6 ps) and on
 engine on ``disp_kb_ready`` from its freeze flop (−103.7 ps). Each now has
 a budget pair, and the ready of ``aly_qr`` takes 150 ps from the input
 delay of ``aly_rd``. Inside the units the worst paths keep a wide margin:
-+351.6 ps in step 0 of the large ``aly_qr`` and +570.8 ps in level 1 of the
++351.6 ps in step 0 of the large ``aly_qr`` and +675.0 ps in level 2 of the
 large engine.
 
 Before its level chain was cut, one K-best engine of the large build
@@ -1787,9 +1800,8 @@ Changes
 Three changes remove the waste found in the level stages of ``aly_kb``.
 None changes a product, a rounding, a comparison or the cycle of any
 register load, so the lists stay bit-exact and the rate is unchanged. They
-are not in this version of the RTL. The engine netlists of the synthesis
-results above are of the RTL without them, and the changes go in together
-with the engine's next synthesis, because their timing is not known:
+are in the RTL from commit d1f54d0, and the engine rows of the synthesis
+results above are of that commit:
 
 * The first change writes parent p of a store only from lane p mod 2 of the
   expansion, when the rank of the pair is p with its lowest bit cleared.
@@ -1874,6 +1886,50 @@ tested on their own.
 The figures are cycles per list out. The checker property that the first
 change relies on (pairs from an even rank with lane 0 valid) held in every
 test above.
+
+The mapped figures of the whole engine, from ``scripts/synth.sh`` before
+the changes (commit e8ae259) and with them (commit d1f54d0), are below.
+The flop bits and macros are unchanged, and so is the worst slack at the
+ports. Inside the engine the worst path gained 104 ps (from +570.8 ps in
+level 1 to +675.0 ps in level 2 of the large engine).
+
+.. list-table:: ``aly_kb``, mapped ASAP7 cells, ``scripts/synth.sh``
+   :header-rows: 1
+
+   * - build
+     - RTL
+     - cells
+     - area (µm²)
+     - multipliers in the census
+     - worst slack (ps)
+   * - large
+     - before (e8ae259)
+     - 1,354,657
+     - 188,678
+     - 232
+     - +72.2
+   * - large
+     - with the changes (d1f54d0)
+     - 1,132,327
+     - 163,843
+     - 176
+     - +72.1
+   * - small
+     - before (e8ae259)
+     - 439,296
+     - 61,651
+     - 88
+     - +52.2
+   * - small
+     - with the changes (d1f54d0)
+     - 379,322
+     - 55,047
+     - 60
+     - +52.2
+
+The changes take 16.4% of the cells and 13.2% of the area from the large
+engine, and 13.7% and 10.7% from the small one. The top-level tests of
+``make test`` ran on this RTL in the ``.ci/run`` that the README names.
 
 Open issues
 ~~~~~~~~~~~

@@ -37,7 +37,7 @@ Targets
    * - 2, LTE-A 4 × 1,200 DFT-spread beside a full-band CP-OFDM carrier at G = 2
      - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
-     - Not shown for the large build's ``aly_mmse``. Every unit of both builds was synthesized from commit e8ae259, whose unit RTL is that of this commit, and every unit that finished meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results). The large engine, which missed by 1,639 ps before its level chain was cut, now meets with +72.2 ps at its ports and +570.8 ps inside. The large ``aly_mmse`` was still in ABC after 3.5 hours on two cores, so this is its second synthesis without a result on the current RTL. Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` netlist. The build is synthesized unit by unit, not as one netlist.
+     - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and e8ae259 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` and ``aly_qr`` netlists. The build is synthesized unit by unit, not as one netlist.
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
@@ -135,8 +135,8 @@ Weaknesses
      - The large ``aly_pm`` misses setup at the slow corner by 16.6 ps after detailed route (−39.9 ps after CTS) on its ``unit_gate_open`` outputs. Their 300 ps budget is referred to the ideal clock, and the launching flop sees 164 ps of clock insertion delay. The receiving units see the same kind of delay, so the connection closes once the clock tree of ``aly_top`` is balanced, but the unit fails against its own SDC, which has not been changed.
    * - router memory of aly_cfg
      - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen.
-   * - area waste not yet removed
-     - The area account (``implementation.rst``, Area account) found waste in the K-best level stages and measured three changes that take level 7 of the large engine and its expansion from 121,707 to 91,692 generic cells, with bit-exact lists and unchanged rate in the engine's unit tests. They are not in this RTL, because the engine is signed off on the unchanged RTL and the changes have not been synthesized. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule are missing, because its three largest units did not finish synthesis.
+   * - area waste not removed in aly_qr and aly_mmse
+     - The area account (``implementation.rst``, Area account) found waste in the K-best level stages, and three changes in the RTL since commit d1f54d0 take 16.4% of the cells from the large engine (1,354,657 to 1,132,327) and 13.7% from the small one, with bit-exact lists and unchanged rate. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule of ``aly_qr`` and ``aly_mmse`` are missing, because the large ``aly_mmse`` has never finished synthesis and the large ``aly_qr`` netlist of e8ae259 was not kept.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
    * - abort outcome of each job
