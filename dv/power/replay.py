@@ -51,37 +51,6 @@ def read_header(handle):
     sys.exit("replay: no $enddefinitions in the trace")
 
 
-def write_testbench(path, top, found, stimulus, dump):
-    inputs = [(w, n) for d, w, n in found if d == "input"]
-    lines = ["`timescale 1ps / 1ps", "", "module tb;"]
-    lines += [f"  reg [{w - 1}:0] {n} = '0;" for w, n in inputs]
-    lines += [f"  wire [{w - 1}:0] {n};" for d, w, n in found if d == "output"]
-    widest = max(w for w, n in inputs)
-    lines += ["  reg [63:0] at;", "  reg [63:0] report = 0;", "  integer index;"]
-    lines += [f"  reg [{widest - 1}:0] value;"]
-    lines += ["  integer file;", "  integer count;", "  integer changes = 0;", ""]
-    lines += [f"  {top} dut ("]
-    lines += [",\n".join(f"      .{n}({n})" for d, w, n in found)]
-    lines += ["  );", ""]
-
-    lines += ["  // apply every recorded change at its own time", "  initial begin"]
-    lines += [f'    $dumpfile("{dump}");', "    $dumpvars(0, dut);"]
-    lines += [f'    file = $fopen("{stimulus}", "r");']
-    lines += ["    count = $fscanf(file, \"%d %d %h\\n\", at, index, value);"]
-    lines += ["    while (count == 3) begin", "      if (at > $time) #(at - $time);"]
-    lines += ["      if ($time >= report) begin"]
-    lines += [f'        $display("replay: {top}, cycle %0d", $time / {2 * HALF_PS});', "        $fflush;"]
-    lines += [f"        report = report + {2 * HALF_PS * 10000};", "      end"]
-    lines += ["      case (index)"]
-    lines += [f"        {i}: {n} = value;" for i, (w, n) in enumerate(inputs)]
-    lines += ["      endcase", "      changes = changes + 1;"]
-    lines += ["      count = $fscanf(file, \"%d %d %h\\n\", at, index, value);", "    end"]
-    lines += [f'    $display("replay: {top} done, %0d changes applied up to %0t ps", changes, $time);']
-    lines += ["    #(1000);", "    $finish;", "  end", "endmodule"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
 def main():
     trace, netlists, work, limit = sys.argv[1:5]
     units = sys.argv[5:]
@@ -98,9 +67,6 @@ def main():
             inputs[unit] = [(w, n) for d, w, n in found if d == "input"]
             index = {n: i for i, (w, n) in enumerate(inputs[unit])}
             os.makedirs(os.path.join(work, unit), exist_ok=True)
-            write_testbench(os.path.join(work, unit, "tb.v"), unit, found,
-                            os.path.join(work, unit, "stimulus.txt"),
-                            os.path.join(work, unit, "netlist.vcd"))
 
             # the unit's own clock is its engine clock where it has one
             own = "engine_clk" if "engine_clk" in index else "clk"
@@ -120,11 +86,23 @@ def main():
         if clock_code is None:
             sys.exit("replay: the ungated clock (u_cfg.clk) is not in the trace")
 
-        # stream the changes into one stimulus file per unit
+        # Stream the changes into one stimulus file per unit. The trace
+        # lists the changes of a time step in no fixed order, so the data
+        # changes of a step are held back until its clock changes are out.
+        # Otherwise a clock edge written after them would sample the new
+        # data.
         outputs = {u: open(os.path.join(work, u, "stimulus.txt"), "w") for u in units}
-        step, cycles, values = 0, 0, {}
+        held = {u: [] for u in units}
+        step, cycles, values, last = 0, 0, {}, 0
+
+        def flush():
+            for unit, lines in held.items():
+                outputs[unit].writelines(lines)
+                lines.clear()
+
         for line in handle:
             if line[0] == "#":
+                flush()
                 step = int(line[1:])
                 continue
 
@@ -143,16 +121,20 @@ def main():
             if code == clock_code and rising:
                 cycles += 1
             for unit, index, own in targets.get(code, ()):
-                name = inputs[unit][index][1]
-                at = step * HALF_PS + (0 if name in CLOCKS else DATA_PS)
-                outputs[unit].write(f"{at} {index} {int(bits, 2):x}\n")
+                if inputs[unit][index][1] in CLOCKS:
+                    outputs[unit].write(f"{step * HALF_PS} {index} {int(bits, 2):x}\n")
+                else:
+                    last = step * HALF_PS + DATA_PS
+                    held[unit].append(f"{last} {index} {int(bits, 2):x}\n")
                 if own and rising:
                     gated[unit] += 1
+        flush()
+
         # Mark the end of the window with an index that no input has, so
         # the simulation runs to it even when the unit's last input change
-        # comes earlier.
+        # comes earlier. It is never before the last change of any unit.
         for unit, handle_out in outputs.items():
-            handle_out.write(f"{step * HALF_PS} {len(inputs[unit])} 0\n")
+            handle_out.write(f"{max(step * HALF_PS, last)} {len(inputs[unit])} 0\n")
             handle_out.close()
 
     # gate-open fraction from the edges of each unit's own clock
