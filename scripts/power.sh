@@ -116,12 +116,13 @@ power_unit() {
   fi
 
   # With ALY_POWER_REUSE=1 a unit keeps the report of an earlier run made
-  # from the same netlist, stimulus and replay sources.
+  # from the same netlist, stimulus and simulator source.
   local key
-  key=$(cat "$netlist" "$dir/stimulus.txt" "$root/dv/power/netsim.cpp" "$root/dv/power/netsim.py" | sha1sum | cut -d" " -f1)
+  key=$(cat "$netlist" "$dir/stimulus.txt" "$root/dv/power/netsim.cpp" | sha1sum | cut -d" " -f1)
   if [ "${ALY_POWER_REUSE:-0}" = 1 ] && [ "$(cat "$dir/done" 2>/dev/null)" = "$key" ] &&
-    parse_power "$dir/power.txt" >/dev/null; then
+    parse_power "$dir/power.txt" >/dev/null && grep -q "^netsim: .*output bits" "$dir/sim.log"; then
     echo "power: $unit keeps its report of an earlier run with the same inputs"
+    grep "^netsim: .*output bits" "$dir/sim.log"
     return 0
   fi
   rm -f "$dir/done" "$dir/activity.txt" "$dir/activity.saif"
@@ -149,10 +150,12 @@ power_unit() {
   fi
   grep "^replay: $unit done" "$dir/sim.log"
   if ! python3 "$root/dv/power/netsim.py" activity "$dir/saif.tmpl" "$dir/activity.txt" "$unit" \
-    "$dir/activity.saif" >>"$dir/sim.log" 2>&1; then
-    echo "power: $unit FAILED, pin activity, see $dir/sim.log"
+    "$dir/activity.saif" "$dir/rtl_toggles.txt" >>"$dir/sim.log" 2>&1; then
+    echo "power: $unit FAILED, pin activity or output check, see $dir/sim.log"
+    grep "^netsim: .*output" "$dir/sim.log"
     return 1
   fi
+  grep "^netsim: .*output bits" "$dir/sim.log"
 
   # Give the period by a virtual clock instead of the SDC. OpenSTA takes the
   # activity of a pin on a defined clock from the clock itself, so with the

@@ -414,6 +414,47 @@ def write_activity(template, activity_path, top, path):
     return duration
 
 
+def compare_outputs(template, activity, top, rtl):
+    """Toggles of every output bit against those of the RTL run."""
+    nets = {}
+    with open(template) as handle:
+        next(handle)
+        next(handle)
+        for line in handle:
+            if line.startswith(" )"):
+                break
+            pin, net = line.split()
+            nets[pin[1:].replace("\\[", "[").replace("\\]", "]")] = net[1:-1]
+    toggles = {}
+    with open(activity) as handle:
+        for line in handle:
+            words = line.split()
+            toggles[words[0]] = int(words[1])
+    equal, differ, traced, replayed, first = 0, 0, 0, 0, None
+    with open(rtl) as handle:
+        for line in handle:
+            name, bit, count = line.split()
+            pin = f"{name}[{bit}]" if f"{name}[{bit}]" in nets else name
+            replay = toggles[nets[pin]]
+            traced += int(count)
+            replayed += replay
+            if replay == int(count):
+                equal += 1
+            else:
+                differ += 1
+                first = first or f"{pin} {count} against {replay}"
+    print(f"netsim: {top}, {equal} of {equal + differ} output bits toggle as often as in the RTL run "
+          f"({replayed} toggles against {traced})" + (f", first difference {first}" if first else ""))
+
+    # The RTL run starts its storage from random values and the replay from
+    # zero, so a bit that synthesis tied to a constant, or a counter, can
+    # differ by a few toggles. A replay that went wrong differs by far more.
+    if abs(replayed - traced) > 0.1 * traced:
+        print(f"netsim: {top}, the output toggles differ from the RTL run by more than 10%")
+        return False
+    return True
+
+
 def sta_name(name):
     # OpenSTA keeps the brackets of an escaped Verilog name escaped
     return name.replace("[", "\\[").replace("]", "\\]")
@@ -432,6 +473,8 @@ def main():
         template, activity, top, output = sys.argv[2:6]
         duration = write_activity(template, activity, top, output)
         print(f"netsim: {top}, pin activity over {duration} ps")
+        if len(sys.argv) > 6 and not compare_outputs(template, activity, top, sys.argv[6]):
+            sys.exit(1)
     else:
         sys.exit(f"netsim: unknown command {command}")
 

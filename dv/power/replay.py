@@ -60,12 +60,13 @@ def main():
 
         # map trace codes to unit inputs and to the ungated clock
         targets, clock_code, gated = {}, None, {}
-        inputs = {}
+        inputs, watched, toggles = {}, {}, {}
         for unit in units:
             netlist = os.path.join(netlists, f"results/asap7/small_{unit}/base/1_2_yosys.v")
             found = ports(netlist, unit)
             inputs[unit] = [(w, n) for d, w, n in found if d == "input"]
             index = {n: i for i, (w, n) in enumerate(inputs[unit])}
+            outputs_of = {n: w for d, w, n in found if d == "output"}
             os.makedirs(os.path.join(work, unit), exist_ok=True)
 
             # the unit's own clock is its engine clock where it has one
@@ -77,12 +78,16 @@ def main():
                     if where == scope and name in index:
                         targets.setdefault(code, []).append((unit, index[name], name == own))
                         traced.add(name)
+                    if where == scope and name in outputs_of:
+                        watched.setdefault(code, []).append((unit, name, width))
+                        traced.add(name)
                     if where == SCOPE + ("u_cfg",) and name == "clk":
                         clock_code = code
             gated[unit] = 0
-            missing = sorted(set(index) - traced)
+            toggles[unit] = {n: [0] * w for n, w in outputs_of.items()}
+            missing = sorted((set(index) | set(outputs_of)) - traced)
             if missing:
-                sys.exit(f"replay: {unit} inputs not in the trace: {' '.join(missing)}")
+                sys.exit(f"replay: {unit} ports not in the trace: {' '.join(missing)}")
         if clock_code is None:
             sys.exit("replay: the ungated clock (u_cfg.clk) is not in the trace")
 
@@ -117,6 +122,16 @@ def main():
                 continue
             bits = bits.replace("x", "0").replace("z", "0")
             rising = bits == "1" and values.get(code) == "0"
+
+            # count the output toggles of the RTL run, to check the replay
+            if code in watched and code in values:
+                changed = int(bits, 2) ^ int(values[code], 2)
+                while changed:
+                    bit = changed.bit_length() - 1
+                    changed ^= 1 << bit
+                    for unit, name, width in watched[code]:
+                        if bit < width:
+                            toggles[unit][name][bit] += 1
             values[code] = bits
             if code == clock_code and rising:
                 cycles += 1
@@ -136,6 +151,13 @@ def main():
         for unit, handle_out in outputs.items():
             handle_out.write(f"{max(step * HALF_PS, last)} {len(inputs[unit])} 0\n")
             handle_out.close()
+
+    # output toggles per port bit
+    for unit in units:
+        with open(os.path.join(work, unit, "rtl_toggles.txt"), "w") as handle:
+            for name, counts in toggles[unit].items():
+                for bit, count in enumerate(counts):
+                    handle.write(f"{name} {bit} {count}\n")
 
     # gate-open fraction from the edges of each unit's own clock
     with open(os.path.join(work, "gates.txt"), "w") as summary:
