@@ -2620,17 +2620,20 @@ Power
 -----
 
 OpenSTA computes the power of each unit of the small build from the unit's
-synthesized netlist and the switching activity of a simulation of that
-netlist at one-third load. The activity comes from the top-level test
+synthesized netlist and the switching activity of a replay of that netlist
+at one-third load. The activity comes from the top-level test
 ``power_one_third``. The top-level testbench, built with ``ALY_TRACE=1``,
 writes the signals at the top of every unit to a VCD
 (``dv/power/units.vlt``), and ``dv/power/replay.py`` turns that trace into
 one stimulus file per unit, with every change of every input port at its
 own time. The clock input of a unit is recorded like its other inputs, so
 the netlist is clocked by the gated clock that ``aly_pm`` gives it
-(``unit_clk``) and sees no edge while its gate is closed. Icarus Verilog
-simulates each netlist from its stimulus and writes a VCD, and OpenSTA reads
-the netlist, ``syn/constraint.sdc`` and that VCD and reports the power.
+(``unit_clk``) and sees no edge while its gate is closed. The clock changes
+of a trace step are written first and the data changes 100 ps later, so an
+edge samples the values from before it, as in the RTL run. The gate-level
+replay of ``dv/power/netsim.cpp`` runs each netlist from its stimulus, and
+OpenSTA reads the netlist, the Liberty files and the replay's activity as
+a SAIF file and reports the power.
 
 The K-best array is synthesized as three tops (``aly_kb_dispatch``, one
 ``aly_kb`` engine and ``aly_kb_collect``), so each is replayed from its own
@@ -2638,7 +2641,8 @@ scope inside ``u_kb_array`` and reported on its own line. The dispatcher
 and collector run on the ungated clock, and the engine on its gated
 ``engine_clk``. When all three are covered, the script adds a line
 ``aly_kb_array`` with their sum, which is the whole array of the small
-build because it has one engine.
+build because it has one engine. A last line gives the total of every
+unit.
 
 You run it from the repository root with the work folder of a small-build
 ``scripts/synth.sh`` run, because netlists are not committed:
@@ -2665,7 +2669,7 @@ optionally, the units:
      - meaning
    * - ``ALY_POWER_JOBS``
      - 1
-     - netlists simulated at once
+     - netlists replayed at once
    * - ``ALY_POWER_CYCLES``
      - 0 (every cycle)
      - cycles replayed from the start of the trace
@@ -2674,12 +2678,26 @@ optionally, the units:
      - seed of ``power_one_third``
    * - ``ALY_POWER_TIMEOUT``
      - 14,400
-     - seconds allowed for one netlist simulation
+     - seconds allowed for one netlist replay
+   * - ``ALY_POWER_TRACE``
+     - none
+     - VCD of an earlier traced run of the same test and seed, used instead
+       of a new build and RTL run, with its ``rtl.log`` beside it
+   * - ``ALY_POWER_REUSE``
+     - 0
+     - 1 keeps the report of a unit whose netlist, stimulus and
+       ``netsim.cpp`` are those of its last run in the same work folder
 
-The script fails if a unit has no netlist, if the RTL run fails, or if a
-netlist simulation or a power report fails or leaves more than 1% of the
-pins without activity from the simulation. It still prints every unit that
-finished.
+The script fails if a unit has no netlist, if the RTL run fails or the
+given trace is not that of a passing run, or if a unit's ports are missing
+from the trace. A unit fails if its replay fails, if its outputs fail the
+check described under Gate-level replay, or if its power report is
+incomplete. A report is incomplete when one of its six groups (Sequential,
+Combinational, Clock, Macro, Pad and Total) is missing or does not parse as
+four numbers, when OpenSTA reports an error, or when more than 1% of the
+pins have no activity from the replay. ``make power`` names all 11 units,
+so it passes only when every unit is covered. The script still prints
+every unit that finished.
 
 Activity
 ~~~~~~~~
@@ -2692,50 +2710,178 @@ a slot lasts 14 periods. ENGINE_MODE is 0, GATE_EN is set, PM_IDLE is 16
 and the memory model inserts 10% wait states. The test checks every LLR
 byte against the model and is part of ``make test`` for the small build.
 
-The netlists are simulated with cell models that Yosys builds from the
-functions in the typical-corner Liberty files. ``ICGx1`` is described there
-by a state table, which Yosys skips, so ``dv/power/aly_clock_gate_model.v``
-models it. The macros use the models of ``dv/netlist/aly_macro_models.v``.
-The simulation has no delays, and a data input changes 100 ps after the
-clock edge of its cycle.
+Gate-level replay
+~~~~~~~~~~~~~~~~~
+
+``dv/power/netsim.py`` reads the netlist through Yosys (``write_json``),
+flattens its kept submodules and writes a table model of it:
+
+* every combinational cell is a truth table per output, computed from the
+  ``function`` of its output pins in the typical-corner Liberty files,
+* a flop follows its ``ff`` group (``clocked_on``, ``next_state`` and the
+  asynchronous ``clear`` and ``preset``), and a latch its ``latch`` group,
+* the integrated clock gate ``ICGx1`` follows its state table and latches
+  the enable while the clock is low,
+* the register-file and SRAM macros behave as in
+  ``dv/netlist/aly_macro_models.v``.
+
+At every time of the stimulus, ``netsim.cpp`` applies the changed inputs
+and evaluates the cells whose inputs changed, in order of logic level.
+Every flop and macro whose clock rose then samples its inputs, all of them
+update together, and the logic settles again. The replay has no delays,
+so it has no glitches. A net counts one toggle when it ends a time step on
+a new value, which is what a VCD of the same simulation would hold, and
+its time at 1 gives its duty. ``netsim.py`` then gives every pin of every
+cell the toggle count and time at 1 of its net and writes the SAIF file,
+which OpenSTA reads with ``read_saif``. The model is built in one step and
+needs no compiler run per unit. The replay itself is compiled once per
+run.
+
+The replay has two states, and every flop and macro word starts at 0.
+``rst_n`` is low from time 0 of the trace until cycle 31, and the first
+evaluation applies it, so every flop with asynchronous set or reset holds
+its reset value from the start. A four-state simulator would differ only on
+flops without reset and on macro words that are read before they are
+written, which it holds at X until they are loaded. OpenSTA counts half a
+toggle for a change from X, where the replay counts one toggle or none,
+and it leaves the X time out of the duty. This matters only until every
+such flop and word has been loaded, early in the first data symbol, and in
+the 3,000-cycle check below it moved the totals by 0.01%.
+
+The replay was checked against the Icarus Verilog path of commit
+``7316cf3`` on ``aly_pm`` and ``aly_cfg`` over the first 3,000 cycles of
+the same trace, with both simulations fed the same stimulus files. The
+Icarus path ran the netlist on the cell models that Yosys writes from the
+Liberty files and a hand-written ``ICGx1`` model, dumped every net to a
+VCD and gave it to OpenSTA with ``read_vcd``. Every toggle count of the
+nets at the top of each netlist agrees, except on nets that Icarus held
+at X for a time, and the totals agree to 0.01%:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - nets compared
+     - equal toggle counts
+     - differing nets, every one X in Icarus for a time
+     - total, Icarus (µW)
+     - total, replay (µW)
+   * - ``aly_pm``
+     - 2,481
+     - 2,460
+     - 21
+     - 202.227
+     - 202.240
+   * - ``aly_cfg``
+     - 2,636
+     - 2,296
+     - 340
+     - 3,373.850
+     - 3,374.053
+
+The replay of that window is
+
+.. code-block:: sh
+
+   ALY_POWER_CYCLES=3000 ALY_POWER_TRACE=<trace> scripts/power.sh <work> build/power aly_pm aly_cfg
+
+The Icarus path also showed an error of its own. The trace lists the
+changes of a time step in no fixed order, and its stimulus files kept that
+order, so where a data change came first its testbench applied the clock
+edge after it, 100 ps late, and the flops sampled the new data. Both
+simulations above were given the stimulus files of the replay, which put
+the clock changes first. In the first 3,000 cycles, 866 of the 3,000 rising
+edges of ``aly_pm`` and 46 of those of ``aly_cfg`` came after data changes
+of their own step in the old stimulus files. The size of this error in the
+power figures of earlier commits was not measured.
+
+Every replay is also checked against the RTL run. ``replay.py`` counts the
+toggles of every output bit of the unit in the trace, and ``netsim.py``
+compares them with the toggles of the same output in the replay. The RTL
+run starts its flops and memories from random values
+(``+verilator+rand+reset+2``), where the replay starts from zero, so a
+counter bit or the first load of a register can differ by a toggle, and a
+bit that synthesis tied to a constant toggles in the RTL run while random
+storage behind it is read out. 171 unused bits of ``lin_disp_item``, for
+example, toggle 15 times each in the RTL run and never in the replay. A
+unit fails when the total toggles of its outputs differ from the RTL run by
+more than 10%. The results below give the figures of every unit.
+
+The replay replaces Icarus, which ran the ``aly_qr`` netlist of commit
+``e8ae259`` at 0.1 to 0.2 cycles per second while a data symbol flowed
+through it. Verilator was tried first on the netlist of ``aly_pm``, with
+the cell models that Yosys writes from the Liberty files and SAIF tracing
+of every net. It wrote 7.2 MB of C++ for the 5,010 cells, and the compiler
+had not finished with it after 15 minutes on the shared machine, when it
+was stopped. The netlists of ``aly_qr``, ``aly_mmse`` and ``aly_kb`` are 55
+to 76 times larger, so they could not have been compiled in the time
+available.
 
 OpenSTA reads the typical-corner Liberty files (0.7 V, 25 °C) and the macro
 Liberty files, takes the 3.0 ns period from the SDC and annotates every pin
-from the VCD, the clock pins included. The figures therefore leave out the
-following:
+from the SAIF file, the clock pins included. The figures therefore leave
+out the following:
 
 * the clock tree, because the netlists are taken before CTS and their
-  clock nets are ideal (the Clock group holds only the clock gates of
-  ``aly_pm``),
+  clock nets are ideal (the Clock group is zero in every report),
 * wire capacitance, because nothing is placed, so switching power counts
   pin capacitance only,
-* glitches, because the simulation has no delays,
-* the glue of ``aly_top`` and every unit without a netlist.
+* glitches, because the replay has no delays,
+* the glue of ``aly_top``.
 
 The power of the register-file and SRAM macros comes from the platform's
-fake macro Liberty files, which are placeholders.
+fake macro Liberty files, which are placeholders. They charge a fixed
+energy for every clock edge of a macro, whether it is read or not.
 
 Results
 ~~~~~~~
 
-The table gives the power of the small build's unit netlists of commit
-``e8ae259`` (``scripts/synth.sh small <work>``), in µW, measured with the
-scripts of commit ``e4d583b`` by
+The netlists come from ``scripts/synth.sh small`` on commit ``7316cf3`` for
+every unit except the ``aly_kb`` engine, whose netlist comes from commit
+``d1f54d0``. That commit adds the three area changes of the K-best level
+and expansion stages and changes nothing outside the engine. The netlists
+of the three synthesis folders were copied into one folder. The trace is
+that of ``power_one_third`` with seed 0 in the testbench of commit
+``7316cf3``, built with ``ALY_TRACE=1``. Its engine ports were compared
+with a trace of the same test and seed in the testbench of commit
+``d1f54d0`` by
 
 .. code-block:: sh
 
-   ALY_POWER_JOBS=2 ALY_POWER_CYCLES=3000 scripts/power.sh <work> build/power aly_rd aly_cfg aly_pm aly_wr aly_llr aly_lin aly_kb_dispatch aly_kb_collect
+   python3 dv/power/compare_traces.py <trace> <d1f54d0 trace> <netlist> aly_kb
 
-The activity covers the first 3,000 of the 166,775 cycles of
-``power_one_third`` with seed 0, counted from the first reset. This window
-holds reset, register setup and all of data symbol 0, whose processing
-runs from about cycle 300 to cycle 2,260 in every unit. Data symbol 1
-starts near cycle 12,280, so the gated units are idle for about the last 700
-cycles of the window. Internal, switching and leakage power leave out the
-macros, whose total is given on its own. Gate open is the fraction of
-cycles with a rising edge on the unit's own clock, in the window and over
-the whole test. The whole-test figures come from ``dv/power/replay.py`` run
-on the full trace without a cycle limit.
+Eight of the ten ports change alike throughout. ``disp_kb_vector`` differs
+only in its first value and ``kb_coll_list`` in its first value and in one
+value at cycle 528. Both RTL runs start their storage from random values,
+drawn for different sets of variables, and these three values were not
+traced further. Every other change of the engine ports agrees in time and
+value, so the trace also serves the engine netlist of ``d1f54d0``. Every unit was replayed over the whole test,
+166,775 cycles from time 0, which hold reset, register setup, the 12 data
+symbols and the idle time up to the end of the 14th symbol period.
+
+The table gives the power in µW. The units were measured by
+
+.. code-block:: sh
+
+   ALY_POWER_TRACE=build/power/top.vcd ALY_POWER_REUSE=1 scripts/power.sh <netlists> <work> <units>
+
+in four runs, first the eight units whose netlists were ready, then
+``aly_mmse``, ``aly_kb`` and ``aly_qr``, each with its own work folder. The
+unit folders were then gathered into ``build/power`` and all 11 units
+printed together by
+
+.. code-block:: sh
+
+   ALY_POWER_TRACE=build/power/top.vcd ALY_POWER_REUSE=1 make power NETLISTS=<netlists>
+
+which kept every report, because the netlist, the stimulus and the
+simulator source of each unit were those of its run. The first three runs
+used the scripts of commit ``f524b45`` and the ``aly_qr`` run those of
+``8e97452``, with the same ``netsim.cpp``. The output check of the units of
+the first three runs was made afterwards on their kept activity by the
+``netsim.py`` of ``8e97452``. Internal, switching and leakage power leave
+out the macros, whose total is given on its own. Gate open is the fraction
+of cycles with a rising edge on the unit's own clock.
 
 .. list-table::
    :header-rows: 1
@@ -2746,125 +2892,197 @@ on the full trace without a cycle limit.
      - leakage
      - macros
      - total
-     - gate open, window
-     - gate open, whole test
-   * - ``aly_rd``
-     - 2,468.2
-     - 2.4
-     - 10.5
-     - 14,882.0
-     - 17,363.1
-     - 96.6%
-     - 79.6%
+     - gate open
    * - ``aly_cfg``
-     - 1,319.0
-     - 1.4
+     - 1,320.0
+     - 0.8
      - 2.7
-     - 2,050.7
-     - 3,373.8
-     - 100% (ungated)
+     - 2,051.1
+     - 3,374.6
      - 100% (ungated)
    * - ``aly_pm``
-     - 200.9
-     - 0.6
-     - 0.7
+     - 199.1
+     - 0.2
+     - 0.8
      - 0.0
-     - 202.2
+     - 200.0
      - 100% (ungated)
-     - 100% (ungated)
-   * - ``aly_lin``
-     - 1,220.5
-     - 84.8
-     - 9.9
-     - 0.0
-     - 1,315.2
-     - 57.3%
-     - 12.1%
-   * - ``aly_llr``
-     - 1,709.8
-     - 347.9
-     - 8.2
-     - 0.0
-     - 2,066.0
-     - 58.6%
-     - 12.3%
-   * - ``aly_wr``
-     - 1,086.2
-     - 45.6
-     - 5.1
-     - 14,239.3
-     - 15,376.1
-     - 59.0%
-     - 12.4%
-   * - ``aly_kb_dispatch``
-     - 1,896.6
-     - 77.3
-     - 4.2
-     - 3,845.9
-     - 5,823.9
-     - 100% (ungated)
-     - 100% (ungated)
-   * - ``aly_kb_collect``
-     - 627.6
-     - 60.6
-     - 1.2
-     - 0.0
-     - 689.4
-     - 100% (ungated)
-     - 100% (ungated)
+   * - ``aly_rd``
+     - 2,044.8
+     - 87.9
+     - 11.5
+     - 12,452.4
+     - 14,596.6
+     - 79.6%
    * - ``aly_qr``
-     - not covered
-     -
-     -
-     -
-     -
-     - 58.6%
+     - 1,477.0
+     - 546.4
+     - 33.9
+     - 18,562.4
+     - 20,619.7
      - 12.3%
    * - ``aly_mmse``
-     - not covered
-     -
-     -
-     -
-     -
-     - 58.0%
+     - 782.3
+     - 17.3
+     - 63.1
+     - 4,873.4
+     - 5,736.1
      - 12.2%
+   * - ``aly_lin``
+     - 257.4
+     - 18.2
+     - 14.0
+     - 0.0
+     - 289.6
+     - 12.1%
+   * - ``aly_kb_dispatch``
+     - 1,857.7
+     - 19.0
+     - 4.3
+     - 3,845.0
+     - 5,725.9
+     - 100% (ungated)
    * - ``aly_kb``
-     - not covered
-     -
-     -
-     -
-     -
-     - 62.9%
+     - 3,156.9
+     - 793.8
+     - 58.9
+     - 9,539.9
+     - 13,549.5
      - 13.3%
+   * - ``aly_kb_collect``
+     - 582.8
+     - 13.1
+     - 1.2
+     - 0.0
+     - 597.1
+     - 100% (ungated)
+   * - ``aly_llr``
+     - 398.5
+     - 96.7
+     - 8.6
+     - 0.0
+     - 503.8
+     - 12.3%
+   * - ``aly_wr``
+     - 230.1
+     - 10.0
+     - 5.2
+     - 4,226.1
+     - 4,471.4
+     - 12.4%
+   * - ``aly_kb_array``, the three K-best tops
+     - 5,597.4
+     - 825.9
+     - 64.4
+     - 13,384.9
+     - 19,872.5
+     -
+   * - total of the 11 units
+     - 12,306.6
+     - 1,603.4
+     - 204.2
+     - 55,550.3
+     - 69,664.3
+     -
 
-The eight covered units draw 46,209.7 µW in the window, 35,017.9 µW of it
-in the macros. The window is short because the machine was shared with
-seven synthesis runs at a load average near 30. A run over 24,000 cycles,
-which would hold symbols 0 and 1, was stopped when ``aly_cfg`` had reached
-cycle 6,209 after 7 minutes (about 15 cycles per second), because
-``aly_rd``, clocked on almost every cycle and seven times larger, would not
-have finished in the time available. Over 3,000 cycles the simulations took
-41 s (``aly_pm``) to 679 s (``aly_llr``), after a compile of 8 s to 207 s.
-
-``aly_qr``, ``aly_mmse`` and the ``aly_kb`` engine are not covered, so the
-``aly_kb_array`` line is not printed and ``make power`` fails. Icarus
-simulated the ``aly_qr`` netlist (275,611 cells) at 0.1 to 0.2 cycles per
-second while symbol 0 flowed through it, with about 300,000 net changes per
-cycle and the simulator at 16% to 30% of one core. The compile alone took
-12 minutes and 3 GB. The run was stopped at cycle 458, because the about
-2,000 cycles of one data symbol would have taken 3 to 6 hours. The
-``aly_mmse`` (379,152 cells) and ``aly_kb`` (439,296 cells) netlists are
-larger and were not started. The gate-open figures of these three come
-from the same replay step and need no netlist simulation.
-
-Because the gated units run a whole symbol in the window and the macros
-are charged on every open cycle, the figures are far above the average of
-the slot. Over the whole test the gated units are open on 12% to 13% of
-the cycles, against 57% to 63% in the window. ``aly_rd`` keeps its gate
-open while a paced job waits for credit, so its eight
-``fakeregfile_128x64`` are clocked on 96.6% of the window and 79.6% of the
-test, and it draws the most power of the covered units. The platform's
-macro Liberty files charge a fixed energy for every clock edge of a macro,
-whether it is read or not. The internal power of the flops is mostly
+The 11 units draw 69,664.3 µW, 55,550.3 µW of it in the placeholder
+macro models. The register-file and SRAM macros of the platform charge a
+fixed energy for every clock edge, read or not, so the macros of the
+ungated ``aly_cfg`` and ``aly_kb_dispatch`` and of ``aly_rd``, which keeps
+its gate open while a paced job waits for credit (79.6% of the cycles),
+are charged on most cycles. The gated data-path units are open on 12.1%
+to 13.3% of the cycles. ``aly_qr`` draws the most, 18,562.4 µW of its
+20,619.7 µW in its 53 macros. The internal power of the flops is mostly
 clock-pin power and follows the gate-open fraction. Switching power is
 small because the netlists carry no wire capacitance.
+
+The earlier figures, from netlists of commit ``e8ae259``, covered the first
+3,000 cycles of the test only, in which the gated units were open on 57%
+to 63% of the cycles, and ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not
+covered. ``aly_lin``, for example, drew 1,315.2 µW there against
+289.6 µW over the whole test.
+
+The runs shared the machine with several synthesis runs. The eight smaller
+units took 34 minutes in one job. ``aly_mmse`` took 14 minutes, ``aly_kb``
+69 minutes, 50 of them in the replay with 1.9 billion cell evaluations, and
+``aly_qr`` 30 minutes, 22 of them in the replay. Reading a netlist in Yosys
+and OpenSTA's report took most of the time of the other units. The largest
+process of these runs peaked at 3.3 GB, in the ``aly_kb`` run.
+
+The output check of every unit is
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - output bits with the RTL toggle count
+     - output toggles, replay
+     - output toggles, RTL run
+     - difference
+   * - ``aly_cfg``
+     - 2,377 of 2,532
+     - 44,916
+     - 45,021
+     - -0.23%
+   * - ``aly_pm``
+     - 37 of 37
+     - 514,970
+     - 514,970
+     - +0.00%
+   * - ``aly_rd``
+     - 355 of 719
+     - 754,798
+     - 755,004
+     - -0.03%
+   * - ``aly_qr``
+     - 325 of 597
+     - 349,839
+     - 350,125
+     - -0.08%
+   * - ``aly_mmse``
+     - 904 of 1,092
+     - 49,415
+     - 51,057
+     - -3.22%
+   * - ``aly_lin``
+     - 154 of 332
+     - 40,588
+     - 43,238
+     - -6.13%
+   * - ``aly_kb_dispatch``
+     - 589 of 925
+     - 353,078
+     - 353,331
+     - -0.07%
+   * - ``aly_kb``
+     - 285 of 1,111
+     - 1,096,111
+     - 1,097,699
+     - -0.14%
+   * - ``aly_kb_collect``
+     - 1,271 of 1,418
+     - 479,232
+     - 479,371
+     - -0.03%
+   * - ``aly_llr``
+     - 251 of 292
+     - 318,831
+     - 318,847
+     - -0.01%
+   * - ``aly_wr``
+     - 242 of 362
+     - 290,834
+     - 290,798
+     - +0.01%
+
+``aly_pm`` agrees on every output bit. The differences of the others are of
+the kinds described under Gate-level replay. Most differing bits are off by
+one toggle over the whole test. ``aly_kb`` differs only on
+``kb_coll_list``, on 826 of its 1,108 bits by one to three toggles, and
+``aly_qr`` only on ``qr_disp_item``, while the control outputs of both
+agree. The unused bits of ``mmse_lin_item`` and ``lin_disp_item`` differ by
+up to 13 and 15 toggles. Two control outputs have one pulse more in the
+replay than in the RTL run: ``qr_disp_ready`` of ``aly_kb_dispatch``
+(10,082 toggles against 10,080, the extra pulse between cycles 125,000 and
+137,500) and ``array_llr_ready`` of ``aly_llr`` (10,086 against 10,084).
+Their cause was not found.

@@ -41,9 +41,6 @@ Targets
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
-   * - power report of the small build (``make power``)
-     - Printed for ``aly_rd``, ``aly_cfg``, ``aly_pm``, ``aly_llr``, ``aly_lin``, ``aly_wr``, ``aly_kb_dispatch`` and ``aly_kb_collect`` of commit ``e8ae259`` only (``implementation.rst``), so ``make power`` fails. ``aly_qr``, ``aly_mmse`` and the ``aly_kb`` engine are not covered, and without the engine there is no ``aly_kb_array`` line. Icarus simulated the ``aly_qr`` netlist at 0.1 to 0.2 cycles per second while a data symbol flowed through it, on a machine shared with seven synthesis runs, so the about 2,000 active cycles of one symbol would have taken 3 to 6 hours. ``aly_mmse`` and ``aly_kb`` are larger and were not started. A faster netlist simulator, or a run on a quiet machine, is needed for these three. The covered units were replayed over the first 3,000 of the 166,775 cycles of ``power_one_third`` (reset, register setup and data symbol 0) rather than 24,000 cycles, because ``aly_rd`` would not have finished the longer window in the time available. The figures hold no clock tree, no wire capacitance and no glitches, and the macro figures come from the platform's placeholder Liberty files.
-
 Failing tests
 -------------
 
@@ -86,11 +83,11 @@ Weaknesses
    * - FIFOs of aly_mmse
      - The large build's column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows (84 macros). Packing the words by the build's lanes took the small build from 74 macros to 14, but it cannot help the large build, whose words already hold every lane.
    * - power activity window
-     - The power figures come from the first 3,000 cycles of ``power_one_third`` (``implementation.rst``), which hold one whole data symbol and little idle time. The gated units were open on 57% to 63% of those cycles, against 12% to 13% over the whole test, and ``aly_rd`` on 96.6% against 79.6%, so the figures are far above the average of the slot. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
+     - The power figures come from one test and seed, ``power_one_third`` with seed 0 (G = 2), over its whole 166,775 cycles (``implementation.rst``). Odd seeds (G = 12), the DFT-spread mode and other loads have not been measured. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
    * - aly_rd clocked while waiting for credit
-     - ``aly_rd`` keeps its gate open while it holds a paced job, so its flops and its eight register-file macros are clocked on 79.6% of the cycles of ``power_one_third``, and it draws the most power of the units measured (``implementation.rst``).
+     - ``aly_rd`` keeps its gate open while it holds a paced job, so its flops and its eight register-file macros are clocked on 79.6% of the cycles of ``power_one_third``, and it draws 14,596.6 µW of the 69,664.3 µW of the 11 units, the most of any unit after ``aly_qr`` (``implementation.rst``).
    * - power simulation models
-     - The netlists are simulated with cell models that Yosys builds from the Liberty functions and with a hand-written model of ``ICGx1``, not with the platform's Verilog models, which simulate about four times slower in Icarus. The simulation has no delays, so glitch power is missing.
+     - The netlists are replayed by the project's own two-state, zero-delay gate simulator (``dv/power/netsim.cpp``), whose cells are truth tables from the Liberty functions, with the clock gate from its state table and the macros from the behavioural models of ``dv/netlist/aly_macro_models.v``. It has no delays, so glitch power is missing, and it starts every flop and macro word at 0 where a four-state simulator holds X. It was checked against the earlier Icarus path on ``aly_pm`` and ``aly_cfg`` over 3,000 cycles only. Verilator was not used, because its compile of the large netlists would not have finished in the time available. The output check against the RTL run allows a 10% difference in the toggles of a unit's outputs, because the RTL run starts its storage from random values. ``qr_disp_ready`` of ``aly_kb_dispatch`` and ``array_llr_ready`` of ``aly_llr`` have one pulse more in the replay than in the RTL run, for a reason not found. The ``aly_kb`` engine netlist of commit ``d1f54d0`` is replayed from the trace of commit ``7316cf3``, whose engine ports agree with those of a ``d1f54d0`` run after cycle 528.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage
@@ -124,7 +121,7 @@ Weaknesses
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
-     - None of the synthesis, boundary, reset-check or power figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
+     - None of the synthesis, boundary or reset-check figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The power figures come from netlists of commit 7316cf3 and, for the ``aly_kb`` engine, of commit d1f54d0 (``implementation.rst``). The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
    * - synthesis runs stopped
      - The large build's ``aly_mmse`` has no netlist of the current RTL. Its run on commit e8ae259 started with the others and was still mapping its seventh kept submodule in ABC after 3.5 hours on two cores, and its run on commit d30ff0d was stopped unfinished after 2.5 hours. Its boundaries in the large build, its reset check and its power are therefore not known.
    * - control outputs of the netlist check
