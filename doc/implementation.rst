@@ -2728,14 +2728,16 @@ flattens its kept submodules and writes a table model of it:
 At every time of the stimulus, ``netsim.cpp`` applies the changed inputs
 and evaluates the cells whose inputs changed, in order of logic level.
 Every flop and macro whose clock rose then samples its inputs, all of them
-update together, and the logic settles again. The replay has no delays,
-so it has no glitches. A net counts one toggle when it ends a time step on
-a new value, which is what a VCD of the same simulation would hold, and
-its time at 1 gives its duty. ``netsim.py`` then gives every pin of every
-cell the toggle count and time at 1 of its net and writes the SAIF file,
-which OpenSTA reads with ``read_saif``. The model is built in one step and
-needs no compiler run per unit. The replay itself is compiled once per
-run.
+update together, and the logic settles again. The replay has no delays, so
+paths of different length cause no glitches. The inputs of a unit do change
+100 ps after its clock edge, so an output that depends on an input through
+logic can pulse for those 100 ps (see Results). A net counts one toggle
+when it ends a time step on a new value, which is what a VCD of the same
+simulation would hold, and its time at 1 gives its duty. ``netsim.py`` then
+gives every pin of every cell the toggle count and time at 1 of its net and
+writes the SAIF file, which OpenSTA reads with ``read_saif``. The model is
+built in one step and needs no compiler run per unit. The replay itself is
+compiled once per run.
 
 The replay has two states, and every flop and macro word starts at 0.
 ``rst_n`` is low from time 0 of the trace until cycle 31, and the first
@@ -3081,8 +3083,12 @@ one toggle over the whole test. ``aly_kb`` differs only on
 ``kb_coll_list``, on 826 of its 1,108 bits by one to three toggles, and
 ``aly_qr`` only on ``qr_disp_item``, while the control outputs of both
 agree. The unused bits of ``mmse_lin_item`` and ``lin_disp_item`` differ by
-up to 13 and 15 toggles. Two control outputs have one pulse more in the
-replay than in the RTL run: ``qr_disp_ready`` of ``aly_kb_dispatch``
-(10,082 toggles against 10,080, the extra pulse between cycles 125,000 and
-137,500) and ``array_llr_ready`` of ``aly_llr`` (10,086 against 10,084).
-Their cause was not found.
+up to 13 and 15 toggles. Two control outputs have one pulse more in the replay than in the RTL run:
+``qr_disp_ready`` of ``aly_kb_dispatch`` (10,082 toggles against 10,080)
+and ``array_llr_ready`` of ``aly_llr`` (10,086 against 10,084). Each pulse
+is 100 ps wide and lies inside one trace step, at cycle 132,857 and
+133,040. Both outputs depend on an input through logic, and in the replay
+the unit's flops change at the clock edge while its inputs follow 100 ps
+later, so the output passes through a value that the RTL run, where both
+change in the same step, never shows. The replay counts such a pulse as
+two toggles.

@@ -87,7 +87,7 @@ Weaknesses
    * - aly_rd clocked while waiting for credit
      - ``aly_rd`` keeps its gate open while it holds a paced job, so its flops and its eight register-file macros are clocked on 79.6% of the cycles of ``power_one_third``, and it draws 14,596.6 µW of the 69,664.3 µW of the 11 units, the most of any unit after ``aly_qr`` (``implementation.rst``).
    * - power simulation models
-     - The netlists are replayed by the project's own two-state, zero-delay gate simulator (``dv/power/netsim.cpp``), whose cells are truth tables from the Liberty functions, with the clock gate from its state table and the macros from the behavioural models of ``dv/netlist/aly_macro_models.v``. It has no delays, so glitch power is missing, and it starts every flop and macro word at 0 where a four-state simulator holds X. It was checked against the earlier Icarus path on ``aly_pm`` and ``aly_cfg`` over 3,000 cycles only. Verilator was not used, because its compile of the large netlists would not have finished in the time available. The output check against the RTL run allows a 10% difference in the toggles of a unit's outputs, because the RTL run starts its storage from random values. ``qr_disp_ready`` of ``aly_kb_dispatch`` and ``array_llr_ready`` of ``aly_llr`` have one pulse more in the replay than in the RTL run, for a reason not found. The ``aly_kb`` engine netlist of commit ``d1f54d0`` is replayed from the trace of commit ``7316cf3``, whose engine ports agree with those of a ``d1f54d0`` run after cycle 528.
+     - The netlists are replayed by the project's own two-state, zero-delay gate simulator (``dv/power/netsim.cpp``), whose cells are truth tables from the Liberty functions, with the clock gate from its state table and the macros from the behavioural models of ``dv/netlist/aly_macro_models.v``. It has no delays, so glitch power is missing, and it starts every flop and macro word at 0 where a four-state simulator holds X. It was checked against the earlier Icarus path on ``aly_pm`` and ``aly_cfg`` over 3,000 cycles only. Verilator was not used, because its compile of the large netlists would not have finished in the time available. The output check against the RTL run allows a 10% difference in the toggles of a unit's outputs, because the RTL run starts its storage from random values. Because a unit's inputs change 100 ps after its clock edge, an output that depends on an input through logic can pulse for 100 ps where the RTL run shows no change. ``qr_disp_ready`` of ``aly_kb_dispatch`` and ``array_llr_ready`` of ``aly_llr`` have one such pulse each over the test, counted as two toggles. The ``aly_kb`` engine netlist of commit ``d1f54d0`` is replayed from the trace of commit ``7316cf3``, whose engine ports agree with those of a ``d1f54d0`` run after cycle 528.
    * - write-channel input paths
      - ``m_axi_wready`` and ``m_axi_awready`` feed aly_wr control logic directly, with no skid buffer.
    * - unit testbench coverage
