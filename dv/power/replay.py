@@ -51,37 +51,6 @@ def read_header(handle):
     sys.exit("replay: no $enddefinitions in the trace")
 
 
-def write_testbench(path, top, found, stimulus, dump):
-    inputs = [(w, n) for d, w, n in found if d == "input"]
-    lines = ["`timescale 1ps / 1ps", "", "module tb;"]
-    lines += [f"  reg [{w - 1}:0] {n} = '0;" for w, n in inputs]
-    lines += [f"  wire [{w - 1}:0] {n};" for d, w, n in found if d == "output"]
-    widest = max(w for w, n in inputs)
-    lines += ["  reg [63:0] at;", "  reg [63:0] report = 0;", "  integer index;"]
-    lines += [f"  reg [{widest - 1}:0] value;"]
-    lines += ["  integer file;", "  integer count;", "  integer changes = 0;", ""]
-    lines += [f"  {top} dut ("]
-    lines += [",\n".join(f"      .{n}({n})" for d, w, n in found)]
-    lines += ["  );", ""]
-
-    lines += ["  // apply every recorded change at its own time", "  initial begin"]
-    lines += [f'    $dumpfile("{dump}");', "    $dumpvars(0, dut);"]
-    lines += [f'    file = $fopen("{stimulus}", "r");']
-    lines += ["    count = $fscanf(file, \"%d %d %h\\n\", at, index, value);"]
-    lines += ["    while (count == 3) begin", "      if (at > $time) #(at - $time);"]
-    lines += ["      if ($time >= report) begin"]
-    lines += [f'        $display("replay: {top}, cycle %0d", $time / {2 * HALF_PS});', "        $fflush;"]
-    lines += [f"        report = report + {2 * HALF_PS * 10000};", "      end"]
-    lines += ["      case (index)"]
-    lines += [f"        {i}: {n} = value;" for i, (w, n) in enumerate(inputs)]
-    lines += ["      endcase", "      changes = changes + 1;"]
-    lines += ["      count = $fscanf(file, \"%d %d %h\\n\", at, index, value);", "    end"]
-    lines += [f'    $display("replay: {top} done, %0d changes applied up to %0t ps", changes, $time);']
-    lines += ["    #(1000);", "    $finish;", "  end", "endmodule"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-
-
 def main():
     trace, netlists, work, limit = sys.argv[1:5]
     units = sys.argv[5:]
@@ -91,16 +60,14 @@ def main():
 
         # map trace codes to unit inputs and to the ungated clock
         targets, clock_code, gated = {}, None, {}
-        inputs = {}
+        inputs, watched, toggles = {}, {}, {}
         for unit in units:
             netlist = os.path.join(netlists, f"results/asap7/small_{unit}/base/1_2_yosys.v")
             found = ports(netlist, unit)
             inputs[unit] = [(w, n) for d, w, n in found if d == "input"]
             index = {n: i for i, (w, n) in enumerate(inputs[unit])}
+            outputs_of = {n: w for d, w, n in found if d == "output"}
             os.makedirs(os.path.join(work, unit), exist_ok=True)
-            write_testbench(os.path.join(work, unit, "tb.v"), unit, found,
-                            os.path.join(work, unit, "stimulus.txt"),
-                            os.path.join(work, unit, "netlist.vcd"))
 
             # the unit's own clock is its engine clock where it has one
             own = "engine_clk" if "engine_clk" in index else "clk"
@@ -111,20 +78,36 @@ def main():
                     if where == scope and name in index:
                         targets.setdefault(code, []).append((unit, index[name], name == own))
                         traced.add(name)
+                    if where == scope and name in outputs_of:
+                        watched.setdefault(code, []).append((unit, name, width))
+                        traced.add(name)
                     if where == SCOPE + ("u_cfg",) and name == "clk":
                         clock_code = code
             gated[unit] = 0
-            missing = sorted(set(index) - traced)
+            toggles[unit] = {n: [0] * w for n, w in outputs_of.items()}
+            missing = sorted((set(index) | set(outputs_of)) - traced)
             if missing:
-                sys.exit(f"replay: {unit} inputs not in the trace: {' '.join(missing)}")
+                sys.exit(f"replay: {unit} ports not in the trace: {' '.join(missing)}")
         if clock_code is None:
             sys.exit("replay: the ungated clock (u_cfg.clk) is not in the trace")
 
-        # stream the changes into one stimulus file per unit
+        # Stream the changes into one stimulus file per unit. The trace
+        # lists the changes of a time step in no fixed order, so the data
+        # changes of a step are held back until its clock changes are out.
+        # Otherwise a clock edge written after them would sample the new
+        # data.
         outputs = {u: open(os.path.join(work, u, "stimulus.txt"), "w") for u in units}
-        step, cycles, values = 0, 0, {}
+        held = {u: [] for u in units}
+        step, cycles, values, last = 0, 0, {}, 0
+
+        def flush():
+            for unit, lines in held.items():
+                outputs[unit].writelines(lines)
+                lines.clear()
+
         for line in handle:
             if line[0] == "#":
+                flush()
                 step = int(line[1:])
                 continue
 
@@ -139,21 +122,42 @@ def main():
                 continue
             bits = bits.replace("x", "0").replace("z", "0")
             rising = bits == "1" and values.get(code) == "0"
+
+            # count the output toggles of the RTL run, to check the replay
+            if code in watched and code in values:
+                changed = int(bits, 2) ^ int(values[code], 2)
+                while changed:
+                    bit = changed.bit_length() - 1
+                    changed ^= 1 << bit
+                    for unit, name, width in watched[code]:
+                        if bit < width:
+                            toggles[unit][name][bit] += 1
             values[code] = bits
             if code == clock_code and rising:
                 cycles += 1
             for unit, index, own in targets.get(code, ()):
-                name = inputs[unit][index][1]
-                at = step * HALF_PS + (0 if name in CLOCKS else DATA_PS)
-                outputs[unit].write(f"{at} {index} {int(bits, 2):x}\n")
+                if inputs[unit][index][1] in CLOCKS:
+                    outputs[unit].write(f"{step * HALF_PS} {index} {int(bits, 2):x}\n")
+                else:
+                    last = step * HALF_PS + DATA_PS
+                    held[unit].append(f"{last} {index} {int(bits, 2):x}\n")
                 if own and rising:
                     gated[unit] += 1
+        flush()
+
         # Mark the end of the window with an index that no input has, so
         # the simulation runs to it even when the unit's last input change
-        # comes earlier.
+        # comes earlier. It is never before the last change of any unit.
         for unit, handle_out in outputs.items():
-            handle_out.write(f"{step * HALF_PS} {len(inputs[unit])} 0\n")
+            handle_out.write(f"{max(step * HALF_PS, last)} {len(inputs[unit])} 0\n")
             handle_out.close()
+
+    # output toggles per port bit
+    for unit in units:
+        with open(os.path.join(work, unit, "rtl_toggles.txt"), "w") as handle:
+            for name, counts in toggles[unit].items():
+                for bit, count in enumerate(counts):
+                    handle.write(f"{name} {bit} {count}\n")
 
     # gate-open fraction from the edges of each unit's own clock
     with open(os.path.join(work, "gates.txt"), "w") as summary:
