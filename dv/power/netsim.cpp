@@ -149,7 +149,6 @@ class Simulator {
     toggles.assign(m.nets, 0);
     high.assign(m.nets, 0);
     rise.assign(m.nets, 0);
-    driver_level.assign(m.nets, 0);
     queued.assign(m.cells.size(), 0);
     build();
   }
@@ -230,7 +229,7 @@ class Simulator {
   Model& m;
   std::vector<uint8_t> value, start, touched, queued, candidate;
   std::vector<uint64_t> toggles, high, rise;
-  std::vector<int> driver_level, changed, clock_candidates;
+  std::vector<int> changed, clock_candidates;
   std::vector<int> fanout_first, fanout;      // cells evaluated when a net changes
   std::vector<int> clocked_first, clocked;    // sequential cells clocked by a net
   std::vector<std::vector<int>> buckets;
