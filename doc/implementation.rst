@@ -2135,9 +2135,9 @@ The netlist of ``aly_top`` is not simulated, because whole-design synthesis
 does not finish on this machine. The top-level test on the netlist that the
 release criteria ask for has therefore not been run.
 
-The unit netlists of commit ``e8ae259`` were checked as their synthesis
-finished, one check at a time, by
-``scripts/netlist.sh <build> <work> build/netlist/<build> <unit>`` on the
+The unit netlists of the synthesis results above (commit 7316cf3, and
+d1f54d0 for the engine) were checked as their synthesis finished, by
+``scripts/netlist.sh <build> <work> <check folder> <units>`` on the
 ``1_2_yosys.v`` of ``scripts/synth.sh``. Time is the wall time of compile
 and simulation on the shared machine, with the synthesis runs beside it,
 and memory is the peak resident memory of the check.
@@ -2159,7 +2159,7 @@ and memory is the peak resident memory of the check.
      - 8
      - none
      - pass
-     - 11
+     - 4
      - 0.09
    * - ``aly_kb_collect``
      - large
@@ -2167,7 +2167,7 @@ and memory is the peak resident memory of the check.
      - 4
      - ``array_llr_item``
      - pass
-     - 16
+     - 4
      - 0.09
    * - ``aly_cfg``
      - large
@@ -2175,7 +2175,7 @@ and memory is the peak resident memory of the check.
      - 11
      - ``cfg_all_job``, ``cfg_rd_start_ctx``, ``s_axil_rdata``
      - pass
-     - 33
+     - 8
      - 0.15
    * - ``aly_kb_dispatch``
      - large
@@ -2183,7 +2183,7 @@ and memory is the peak resident memory of the check.
      - 5
      - ``disp_coll_bypass_llr``, ``disp_coll_order``, ``disp_kb_vector``
      - pass
-     - 35
+     - 11
      - 0.26
    * - ``aly_wr``
      - large
@@ -2191,7 +2191,7 @@ and memory is the peak resident memory of the check.
      - 6
      - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wlast``, ``m_axi_wstrb``, ``wr_cfg_done``
      - pass
-     - 45
+     - 10
      - 0.33
    * - ``aly_llr``
      - large
@@ -2199,7 +2199,7 @@ and memory is the peak resident memory of the check.
      - 3
      - ``llr_wr_item``
      - pass
-     - 129
+     - 31
      - 1.04
    * - ``aly_rd``
      - large
@@ -2207,7 +2207,7 @@ and memory is the peak resident memory of the check.
      - 8
      - ``m_axi_araddr``, ``m_axi_arlen``, ``rd_cfg_credit_take_count``, ``rd_chan_item``, ``rd_re_item``
      - pass
-     - 161
+     - 44
      - 1.32
    * - ``aly_lin``
      - large
@@ -2215,7 +2215,7 @@ and memory is the peak resident memory of the check.
      - 3
      - ``lin_disp_item``
      - pass
-     - 234
+     - 50
      - 1.51
    * - ``aly_idft``
      - large
@@ -2223,7 +2223,7 @@ and memory is the peak resident memory of the check.
      - 3
      - ``idft_white_item``
      - pass
-     - 470
+     - 64
      - 1.76
    * - ``aly_white``
      - large
@@ -2231,15 +2231,23 @@ and memory is the peak resident memory of the check.
      - 6
      - ``white_lin_item``, ``white_qr_chan_item``, ``white_qr_re_item``
      - pass
-     - 301
-     - 1.93
+     - 70
+     - 1.92
+   * - ``aly_kb``
+     - large
+     - 1,132,327
+     - 3
+     - ``kb_coll_list``
+     - pass
+     - 832
+     - 10.89
    * - ``aly_pm``
      - small
      - 5,010
      - 8
      - none
      - pass
-     - 13
+     - 3
      - 0.08
    * - ``aly_kb_collect``
      - small
@@ -2247,7 +2255,7 @@ and memory is the peak resident memory of the check.
      - 4
      - ``array_llr_item``
      - pass
-     - 16
+     - 3
      - 0.08
    * - ``aly_cfg``
      - small
@@ -2255,7 +2263,7 @@ and memory is the peak resident memory of the check.
      - 11
      - ``cfg_all_job``, ``cfg_rd_start_ctx``, ``s_axil_rdata``
      - pass
-     - 41
+     - 8
      - 0.15
    * - ``aly_kb_dispatch``
      - small
@@ -2263,7 +2271,7 @@ and memory is the peak resident memory of the check.
      - 5
      - ``disp_coll_bypass_llr``, ``disp_coll_order``, ``disp_kb_vector``
      - pass
-     - 38
+     - 9
      - 0.24
    * - ``aly_wr``
      - small
@@ -2271,15 +2279,15 @@ and memory is the peak resident memory of the check.
      - 6
      - ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``, ``m_axi_wlast``, ``m_axi_wstrb``, ``wr_cfg_done``
      - pass
-     - 59
-     - 0.32
+     - 12
+     - 0.31
    * - ``aly_llr``
      - small
      - 60,669
      - 3
      - ``llr_wr_item``
      - pass
-     - 70
+     - 24
      - 0.61
    * - ``aly_lin``
      - small
@@ -2287,7 +2295,7 @@ and memory is the peak resident memory of the check.
      - 3
      - ``lin_disp_item``
      - pass
-     - 245
+     - 34
      - 0.86
    * - ``aly_rd``
      - small
@@ -2295,7 +2303,7 @@ and memory is the peak resident memory of the check.
      - 8
      - ``m_axi_araddr``, ``m_axi_arlen``, ``rd_cfg_credit_take_count``, ``rd_chan_item``, ``rd_re_item``
      - pass
-     - 119
+     - 34
      - 0.85
    * - ``aly_qr``
      - small
@@ -2303,43 +2311,39 @@ and memory is the peak resident memory of the check.
      - 4
      - ``qr_disp_item``
      - pass
-     - 427
-     - 2.75
+     - 101
+     - 2.74
    * - ``aly_mmse``
      - small
      - 379,152
      - 6
      - ``mmse_lin_item``
      - pass
-     - 337
+     - 138
      - 3.77
    * - ``aly_kb``
      - small
-     - 439,296
+     - 379,322
      - 3
      - ``kb_coll_list``
      - pass
-     - 264
-     - 4.28
-   * - ``aly_qr``, ``aly_mmse``, ``aly_kb``
+     - 119
+     - 3.67
+   * - ``aly_qr``, ``aly_mmse``
      - large
      - no netlist
      -
      -
      - not checked
      -
-     - about 11 to 13.5 (estimate)
+     - about 11 to 13 (estimate)
 
-Every unit of both builds passed except the three largest of the large
-build, which were not checked. The memory of the check grows by about
-10 kB per cell (9.7 kB for the small ``aly_kb``, 9.9 kB for the small
-``aly_mmse``), so the large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb``,
-at 1.1 to 1.35 million cells in their last finished synthesis, would take
-about 11 to 13.5 GB, near the 14,000,000 kB limit. Their synthesis on
-``e8ae259`` was still mapping submodules in ABC after 2 hours 20 minutes,
-when these results were taken, so they have no netlist yet. Each must be
-started only after the synthesis runs have ended, because the machine has
-24 GB and had 4 to 8 GB free while they ran.
+Every checked unit passed, 22 of the 24, the large engine included. The
+memory of the check grows by about 10 kB per cell (9.6 kB for the large
+engine, 9.7 kB for the small one), so the large build's ``aly_qr`` at
+1.1 million cells would need about 11 GB. It was not checked, because its
+netlist of e8ae259 was not kept and its run on 7316cf3 was stopped before
+it ended (Results). The large ``aly_mmse`` has no netlist of this RTL.
 
 With ``rst_n`` held high (``dv/netlist/run.sh <netlist> <unit> <folder>
 none``) the check failed on ``aly_pm``, ``aly_cfg`` and ``aly_wr`` of the

@@ -18,7 +18,7 @@ Features not built
    * - place and route
      - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. On commit ``e8ae259`` with the current SDC only the large build's ``aly_pm`` was run. It routes with no DRC violation and meets hold at both corners, but misses setup at the slow corner by 16.6 ps on ``unit_gate_open`` (below). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` of the large build is expected near 4 GB in its first iteration, and it was not run on ``e8ae259`` for lack of time, nor were the small build's ``aly_pm`` and ``aly_cfg``. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing of ``aly_llr``, ``aly_rd`` and ``aly_lin`` was not run, because one flow run at a time was allowed on the shared machine and the memory guard stopped even the 0.33 GB global route of ``aly_pm`` twice. The glue of ``aly_top`` is not routed.
    * - netlist checks
-     - The synthesized netlists of commit ``e8ae259`` leave reset from X in Icarus with every control output known, for all 11 units of the small build and 10 of the 13 units of the large build (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis was still running after 2 hours 20 minutes when the results were taken. At the measured 10 kB per cell the check of each would need about 11 to 13.5 GB, near the 14,000,000 kB limit of one run, and it can start only after the synthesis runs have ended. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
+     - The synthesized netlists of this RTL leave reset from X in Icarus with every control output known, for all 11 units of the small build and 11 of the 13 units of the large build, the large engine of 1.13 million cells included (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr`` was not checked, because its netlist of e8ae259 was not kept and its synthesis on 7316cf3 was stopped unfinished after 199 minutes to free the cores. The check would take about 11 GB. The large ``aly_mmse`` has no netlist. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
 Targets
 -------
@@ -121,7 +121,7 @@ Weaknesses
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
-     - None of the synthesis, boundary or reset-check figures is older than the RTL: they come from netlists of commit e8ae259, and no file of the synthesis file lists has changed since. The power figures come from netlists of commit 7316cf3 and, for the ``aly_kb`` engine, of commit d1f54d0 (``implementation.rst``). The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
+     - The row of the large ``aly_qr`` in the synthesis results comes from commit e8ae259. Its RTL has not changed since, and its run on this RTL was stopped. Every other synthesis, boundary, reset-check and power figure comes from netlists of commit 7316cf3 or, for the ``aly_kb`` engine, d1f54d0, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
    * - synthesis runs stopped
      - The large build's ``aly_mmse`` has no netlist of the current RTL. Its run on commit e8ae259 started with the others and was still mapping its seventh kept submodule in ABC after 3.5 hours on two cores, and its run on commit d30ff0d was stopped unfinished after 2.5 hours. A third run tried the flow's area script (ABC_AREA), whose single mapping pass is much shorter than the five rounds of the speed script. ABC had grown to 9.4 GB on the apply stage, one module of about 441,000 generic cells, after 42 minutes, and the machine had no memory left with six other synthesis runs beside it, so the run was stopped unfinished. Splitting ``aly_mmse_apply`` into kept submodules, so that ABC maps it in parts, would be the next step. Its boundaries in the large build, its reset check and its power are therefore not known.
    * - control outputs of the netlist check
