@@ -358,16 +358,11 @@ on the netlists of one or more work folders, a later folder winning:
 
    scripts/boundary.py large build/syn/large/boundary build/syn/large
 
-The check was run on the netlists that ``scripts/synth.sh`` made from
-commit e8ae259, every unit of both builds started together, with the glue
-of each top synthesized from the same commit. The units were then timed
-again with the SDC of the current commit, which adds the pairs of
-``aly_white``, ``aly_mmse``, ``aly_qr`` and ``aly_kb``, by ``ALY_NETLISTS="<runs of e8ae259>"
-scripts/synth.sh <build> <work> <units>``, and the boundaries checked with
-``scripts/boundary.py <build> <work> <runs of e8ae259> <glue run>``. The
-RTL is that of the current commit, because no file of ``rtl/large.f`` or
-``rtl/small.f`` has changed since e8ae259 (``git diff e8ae259 -- rtl``
-lists only checker files). When only some files change,
+The check was run on the netlists of the synthesis results above
+(commit 7316cf3, and d1f54d0 for the engine), with the glue of each top
+synthesized from d1f54d0, by ``scripts/boundary.py <build> <work> <unit
+runs> <glue run>``. No file of ``rtl/large.f`` or ``rtl/small.f`` has
+changed since, so the RTL is that of the current commit. When only some files change,
 ``scripts/unit_digest.py <build> <unit> ...`` prints a digest of each
 unit's elaborated netlist with source locations removed, so you can see
 which netlists a change leaves valid.
@@ -447,7 +442,8 @@ The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
 ``aly_top_small`` 49 cells (5 µm²). In the small build all 98 connections
 fit, and the check passes with the worst at 2,127.8 ps. The sums do not
 depend on the budget pairs, which set only each unit's own slack. The
-large build's check fails, because its ``aly_mmse`` has no netlist.
+large build's check fails, because its ``aly_mmse`` and ``aly_qr`` have no
+netlist of this RTL.
 The worst connections of the small build were:
 
 .. list-table::
