@@ -4264,8 +4264,8 @@ the unit's steps.
      - ``job_field_corners`` 1 to 3, ``job_mixed_random`` 1 to 3, ``job_abort`` 1 to 3, ``job_abort_busy`` 1 to 3, ``job_abort_edge`` 1 and 2, ``job_abort_errors`` 1 and 2, ``job_abort_invalid`` 1 and 2, ``job_aw_waits_w`` 1 and 2, ``job_w1c_race`` 1 and 2, ``job_random`` 1 to 5, ``job_two_codewords`` 1 and 2, ``job_back_to_back`` 1 and 2, ``job_write_error`` 1 and 2, ``job_error_mix`` 1 to 3, ``job_reset_traffic`` 1 and 2, ``job_invalid`` 1 to 3, ``job_comp_lag`` 1 and 2
      - all 42 pass
    * - large
-     - ``job_field_corners`` 1 and 2, ``job_mixed_random`` 1 and 2, ``job_abort`` 1 and 2, ``job_abort_busy`` 1, ``job_aw_waits_w`` 1 and 2, ``job_w1c_race`` 1, ``job_two_codewords`` 1, ``job_random`` 1 and 2, ``job_write_error`` 1, ``job_abort_dfts`` 1 and 2
-     - all 15 pass
+     - ``job_field_corners`` 1 and 2, ``job_mixed_random`` 1 and 2, ``job_abort`` 1 and 2, ``job_abort_busy`` 1, ``job_aw_waits_w`` 1 and 2, ``job_w1c_race`` 1, ``job_two_codewords`` 1, ``job_random`` 1 and 2, ``job_write_error`` 1, ``job_abort_dfts`` 1 and 2, ``dfts_abort`` 1, ``dfts_abort_busy`` 1, ``job_reset_traffic`` 1
+     - all 19 pass
 
 The other tests of ``make test`` have not yet been run with the lemmas in
 force.
