@@ -573,6 +573,9 @@ module aly_wr_checker
         packer_ok[c] &= pack_mark[c] == '0 && open_count[c] < OPEN_W'(AXI_BURST_MAX) &&
             open_addr[c] + beat_addr_t'(open_count[c]) == pack_state[c].addr;
       end
+      if (step && demap_marker) begin
+        packer_ok[c] &= pack_state[c].fill == pack_mark[c] && open_count[c] == '0;
+      end
       if (pack_live && (pack_state[c].fill != pack_mark[c] || open_count[c] != '0)) begin
         packer_ok[c] &= in_ctx_q == pack_ctx &&
             (in_open_q || (demap_valid && (demap_marker || demap_symbol_last)));
@@ -618,8 +621,9 @@ module aly_wr_checker
         pending = (held && !demap_marker && !step) ? byte_count_t'(demap_count[c]) : '0;
         // Take the base down to its beat, as the packer loads it. LLR_BASE1
         // of a one-codeword job and the bases of an INVALID job can be
-        // unaligned, and neither stream then carries a byte.
+        // unaligned, but such a stream never carries a byte.
         base = (c == 1) ? cfg_all_job[x].llr_base1 : cfg_all_job[x].llr_base0;
+        job_ok[x] &= in_bytes_q[x][c] == '0 || base[BEAT_OFFSET_W-1:0] == '0;
         base[BEAT_OFFSET_W-1:0] = '0;
         job_ok[x] &= out_bytes_q[x][c] <= packed_bytes_q[x][c] &&
             packed_bytes_q[x][c] <= in_bytes_q[x][c] && !in_bytes_q[x][c][BYTE_COUNT_W-1];

@@ -5,12 +5,13 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 1
 cover: mode cover
 cover: depth 18
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -D ALY_FORMAL --top aly_wr_stream_formal aly_pkg.sv aly_wr_pkg.sv aly_fifo.sv aly_ram_1r1w.sv aly_wr_demap.sv aly_wr_packer.sv aly_wr_issue.sv aly_wr_wdata.sv aly_wr.sv aly_wr_checker.sv aly_wr_bind.sv aly_wr_stream_formal.sv
