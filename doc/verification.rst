@@ -4230,11 +4230,16 @@ of any length and any backpressure. ``aly_wr_stream_formal`` drives
 ``aly_wr`` of the small build from free inputs with two contexts, whose
 jobs interleave at symbol ends, and binds ``aly_wr_checker`` to it. The
 harness wires the upper context bits to zero, so that Yosys drops the
-state of the other six contexts. The proof reads the checker with
-``ALY_FORMAL`` defined, which leaves out the assertions that Yosys cannot
-read, and it strengthens the induction with the checker's state lemmas
-(``a_input_state`` to ``a_stream_state``, listed in ``units/aly_wr.rst``).
-Every lemma is also checked in every simulation that binds the checker.
+state of the other six contexts, and it passes only the job fields that
+``aly_wr`` uses to place and order writes. The proof reads the checker
+with ``ALY_FORMAL`` defined, which leaves out the assertions that Yosys
+cannot read, and it strengthens the induction with the checker's state
+lemmas (``a_input_state`` to ``a_stream_state``, listed in
+``units/aly_wr.rst``). The harness asserts the lemmas and the three stream
+rules again as immediate assertions, because the checker's concurrent
+assertions sample one clock edge later, and induction at depth 1 would
+then not assume them in the step before the one it checks. Every lemma is
+also checked in every simulation that binds the checker.
 
 The lemmas were once read only with ``ALY_FORMAL`` defined, because most
 top-level tests of both builds stopped on them. The first failure of
@@ -4245,8 +4250,8 @@ LLR base as written in the descriptor. The interface ignores LLR_BASE1 of
 a one-codeword job, and the test makes it unaligned on purpose, while the
 packer loads only the beat address of each base, so the lemma failed on
 the first switch to such a job. The RTL is right, and the harness could
-not reach that state because it assumes every base aligned. The lemma now
-clears the low five bits of each base, as the packer does.
+not reach that state because it then assumed every base aligned. The lemma
+now clears the low five bits of each base, as the packer does.
 
 With the lemmas in force, the runs below passed on commit ca82b40. Both
 testbenches were built by ``dv/tb/top/build.sh`` with the C++ compiled at
@@ -4267,16 +4272,22 @@ the unit's steps.
      - ``job_field_corners`` 1 and 2, ``job_mixed_random`` 1 and 2, ``job_abort`` 1 and 2, ``job_abort_busy`` 1, ``job_aw_waits_w`` 1 and 2, ``job_w1c_race`` 1, ``job_two_codewords`` 1, ``job_random`` 1 and 2, ``job_write_error`` 1, ``job_abort_dfts`` 1 and 2, ``dfts_abort`` 1, ``dfts_abort_busy`` 1, ``job_reset_traffic`` 1
      - all 19 pass
 
-The other tests of ``make test`` have not yet been run with the lemmas in
-force.
+The two lemma terms added for the second proof attempt (below) were run
+afterwards in a small-build testbench built the same way, in
+``job_field_corners`` 1 and 2 only. The other tests
+of ``make test`` have not yet been run with the lemmas in force.
 
 The environment is assumed to behave as follows:
 
 * it changes the context only after an item with ``symbol_last`` or a
   marker, and sends no item of a job between the job's marker and its done
   pulse, so a context can carry one job after another;
-* the context table stays fixed, every LLR base is 32-byte aligned, a job
-  has 1 or 2 layers and a two-codeword job has 2;
+* a context's job changes only while the context is free, from its done
+  pulse to its first item, as ``aly_cfg`` loads a new descriptor;
+* a job sends LLR items only if it passes validation (LLR_BASE0 aligned,
+  1 or 2 layers, and with TWO_CW 2 layers and LLR_BASE1 aligned), and any
+  other job sends only its marker, as an INVALID job does, so LLR_BASE1 of
+  a one-codeword job can be unaligned;
 * no stream reaches 2^20 bytes, so that no byte count wraps;
 * the memory answers only writes whose last data beat it has taken, and
   drives AWREADY, WREADY, BVALID, BRESP and ``gate_open`` freely otherwise;
@@ -4284,10 +4295,31 @@ The environment is assumed to behave as follows:
 
 The proof is not closed, so the folder holds an ``OUTSIDE_CI`` file. Run it
 with ``sby -f wr_stream.sby prove`` from its folder. Its base case passes at
-depth 2. The induction runs so far either ended on a lemma or on
+depth 1. The induction runs so far either ended on a lemma or on
 ``a_stream_order``, each time in a state that the lemmas did not yet
-exclude, or were stopped undecided (see ``known_issues.rst``). The cover
-task has not been run.
+exclude, or were stopped undecided. The table lists the runs at depth 1
+with ``smtbmc yices``, each under a limit of 2,400 s of wall-clock time on
+the loaded machine. The earlier runs at depth 2 are described in
+``known_issues.rst``. The cover task has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness and checker
+     - result
+     - wall-clock time
+   * - commit ca82b40 checker, harness with the lemmas as immediate assertions and the earlier environment (fixed table, all bases aligned)
+     - base case passes, induction undecided
+     - stopped at 2,400 s
+   * - as above with the environment listed here
+     - induction fails on ``a_stream_state``: a stream with bytes in flight had an unaligned base, which ``a_job_state`` no longer excluded once it cleared the low bits
+     - 1,141 s
+   * - with ``a_job_state`` requiring an aligned base for every stream that has received bytes
+     - induction fails on ``a_job_state``: a job-end step found a byte that the marker's flush step had not written
+     - 562 s
+   * - with ``a_packer_state`` requiring no unwritten byte and no open burst in the job-end step of a marker
+     - base case passes, induction had not ended when the results were written
+     - over 1,800 s
 
 ``dv/tb/wr/run.sh`` checks the lemmas and the rest of ``aly_wr_checker`` in
 simulation. It builds ``aly_wr`` of the large build with the checker bound

@@ -427,6 +427,7 @@ These lemmas are single expressions, because Yosys reads only that form.
 ``a_job_state`` clears the low five bits of each LLR base before it
 compares addresses, because LLR_BASE1 of a one-codeword job and the bases
 of an INVALID job need not be aligned. No byte is written to such a
-stream, but the packer still loads its beat address.
+stream, but the packer still loads its beat address. The lemma also
+states that a stream which has received bytes has an aligned base.
 The other assertions of the checker are left out of the proof with
 ``ALY_FORMAL``.
