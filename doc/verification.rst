@@ -4318,8 +4318,8 @@ the loaded machine. The earlier runs at depth 2 are described in
      - induction fails on ``a_job_state``: a job-end step found a byte that the marker's flush step had not written
      - 562 s
    * - with ``a_packer_state`` requiring no unwritten byte and no open burst in the job-end step of a marker
-     - base case passes, induction had not ended when the results were written
-     - over 1,800 s
+     - base case passes, induction undecided
+     - stopped at 2,400 s
 
 ``dv/tb/wr/run.sh`` checks the lemmas and the rest of ``aly_wr_checker`` in
 simulation. It builds ``aly_wr`` of the large build with the checker bound
