@@ -4274,7 +4274,8 @@ the unit's steps.
 
 The two lemma terms added for the second proof attempt (below) were run
 afterwards in a small-build testbench built the same way, in
-``job_field_corners`` 1 and 2 only. The other tests
+``job_field_corners`` 1 and 2, and in ``dv/tb/wr/run.sh 1 2 3``, which
+passed with the same counts as before. The other tests
 of ``make test`` have not yet been run with the lemmas in force.
 
 The environment is assumed to behave as follows:
