@@ -4450,8 +4450,10 @@ lemmas (``a_input_state`` to ``a_stream_state``, listed in
 ``units/aly_wr.rst``). The harness asserts the lemmas and the three stream
 rules again as immediate assertions, because the checker's concurrent
 assertions sample one clock edge later, and induction at depth 1 would
-then not assume them in the step before the one it checks. Every lemma is
-also checked in every simulation that binds the checker.
+then not assume them in the step before the one it checks. The lemmas are
+read only with ``ALY_WR_LEMMAS`` defined, which the proof and
+``dv/tb/wr/run.sh`` define, and the top-level builds leave them out
+(below).
 
 The lemmas were once read only with ``ALY_FORMAL`` defined, because most
 top-level tests of both builds stopped on them. The first failure of
@@ -4487,8 +4489,13 @@ the unit's steps.
 The two lemma terms added for the second proof attempt (below) were run
 afterwards in a small-build testbench built the same way, in
 ``job_field_corners`` 1 and 2, and in ``dv/tb/wr/run.sh 1 2 3``, which
-passed with the same counts as before. The other tests
-of ``make test`` have not yet been run with the lemmas in force.
+passed with the same counts as before. The ``.ci/run`` of commit a147374
+then ran every test of ``make test`` with the lemmas of ca82b40 in force.
+It stopped on ``a_job_state`` in the large build's ``perf_target1_k8``
+seeds 0 to 3, ``perf_target1_k16``, ``perf_target1_k16_auto`` and
+``perf_target2`` seed 0, between cycles 131,951 and 143,462, late in a
+full slot of 4-layer jobs. The cause has not been traced, so the lemmas
+are read again only with ``ALY_WR_LEMMAS`` defined.
 
 The environment is assumed to behave as follows:
 
@@ -4558,7 +4565,7 @@ The test is not part of ``make test``.
      - eb70727 and 7874bc7
      - all three seeds pass, 400 jobs each, with 1,496, 1,528 and 1,558 writes answered
    * - ``dv/tb/wr/run.sh 1 2 3``
-     - ca82b40, lemmas checked in every simulation
+     - ca82b40, lemmas checked
      - all three seeds pass, with the same counts
 
 Records after responses

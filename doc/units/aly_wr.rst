@@ -430,4 +430,7 @@ of an INVALID job need not be aligned. No byte is written to such a
 stream, but the packer still loads its beat address. The lemma also
 states that a stream which has received bytes has an aligned base.
 The other assertions of the checker are left out of the proof with
-``ALY_FORMAL``.
+``ALY_FORMAL``. The lemmas are read only with ``ALY_WR_LEMMAS`` defined,
+which the proof and the unit testbench ``dv/tb/wr/run.sh`` define, because
+``a_job_state`` fails in the large build's full-slot tests
+(``known_issues.rst``).

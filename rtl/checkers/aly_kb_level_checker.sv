@@ -367,12 +367,14 @@ module aly_kb_level_checker
   // Parents come in pairs from rank 0 up, and a pair is split only by the
   // vector's done. They never outnumber the parents of a store, and the
   // pair that fills the store ends the vector.
+  int unsigned lane_end;
+
+  assign lane_end = 32'(up_rank) + ones(up_lane_valid);
+
   a_lane_pairs :
   assert property (@(posedge clk) disable iff (!rst_n)
       run && |up_lane_valid |-> up_lane_valid[0] && !up_rank[0]
-      && (up_lane_valid[1] || up_done)
-      && 32'(up_rank) + ones(up_lane_valid) <= PARENTS
-      && (32'(up_rank) + ones(up_lane_valid) < PARENTS || up_done))
+      && (up_lane_valid[1] || up_done) && lane_end <= PARENTS && (lane_end < PARENTS || up_done))
   else $error("aly_kb_level: parents split, beyond the store or past the last pair");
 
   // operands of an absent layer's level keep their values
