@@ -78,6 +78,10 @@ export MACRO_PLACE_HALO = 2 2
 # utilization.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Refer the port delays to the unit's own clock tree once it is built
+# (syn/clock_reference.tcl), so that every repair after CTS sees them.
+export PRE_CTS_TCL = $(ALY_SYN_DIR)/clock_reference.tcl
+
 # timing repair after placement, CTS and global route
 export TNS_END_PERCENT = 100
 # Repair hold to 10 ps rather than 0, because the repair after CTS and

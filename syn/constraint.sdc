@@ -36,11 +36,22 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set timed_outputs [delete_from_list [all_outputs] [get_ports -quiet unit_clk*]]
 
+# The port delays are referred to the ideal clock edge, which is the edge
+# at every flop of aly_top while its clocks are ideal. After clock tree
+# synthesis of a unit on its own, the place-and-route flow sets
+# aly_clock_reference to a clock pin of the unit's tree and reads this file
+# again (syn/clock_reference.tcl), so the delays are referred to the edge at
+# that pin, as a balanced tree in aly_top gives at every unit.
+set reference {}
+if {[info exists ::aly_clock_reference]} {
+  set reference [list -reference_pin [get_pins $::aly_clock_reference]]
+}
+
 # interface delays, maximum for setup and minimum for hold
-set_input_delay -max $input_max -clock clk $timed_inputs
-set_input_delay -min $input_min -clock clk $timed_inputs
-set_output_delay -max $output_max -clock clk $timed_outputs
-set_output_delay -min $output_min -clock clk $timed_outputs
+set_input_delay -max $input_max -clock clk {*}$reference $timed_inputs
+set_input_delay -min $input_min -clock clk {*}$reference $timed_inputs
+set_output_delay -max $output_max -clock clk {*}$reference $timed_outputs
+set_output_delay -min $output_min -clock clk {*}$reference $timed_outputs
 
 # Ports that cannot be registered take a budget pair instead. Each pair
 # names the driving unit's output and the receiving unit's input of one
@@ -167,9 +178,9 @@ foreach {unit port direction delay} $port_budgets {
     continue
   }
   if {$direction eq "output"} {
-    set_output_delay -max $delay -clock clk [get_ports $port]
+    set_output_delay -max $delay -clock clk {*}$reference [get_ports $port]
   } else {
-    set_input_delay -max $delay -clock clk [get_ports $port]
+    set_input_delay -max $delay -clock clk {*}$reference [get_ports $port]
   }
 }
 
