@@ -4,6 +4,10 @@
 # repairs timing. The step's POST hook runs only after that repair.
 rename clock_tree_synthesis aly_stock_clock_tree_synthesis
 
+# The CTS step erases SDC_FILE from its environment, so the SDC is found
+# beside this script.
+set ::aly_sdc_file [file join [file dirname [file normalize [info script]]] constraint.sdc]
+
 proc clock_tree_synthesis { args } {
   aly_stock_clock_tree_synthesis {*}$args
   set_propagated_clock [all_clocks]
@@ -28,6 +32,6 @@ proc clock_tree_synthesis { args } {
   unset_input_delay -clock clk [all_inputs]
   unset_output_delay -clock clk [all_outputs]
   set ::aly_clock_reference $reference
-  read_sdc $::env(SDC_FILE)
+  read_sdc $::aly_sdc_file
   set_propagated_clock [all_clocks]
 }
