@@ -27,6 +27,18 @@ esac
 export TMPDIR=/tmp
 export NUM_CORES=${NUM_CORES:-2}
 memory=${ALY_PNR_MEMORY_KB:-6000000}
+
+# Stop after detailed placement when ALY_PNR_STAGE is place, for units
+# whose router does not fit the machine.
+export ALY_PNR_STAGE=${ALY_PNR_STAGE:-route}
+case $ALY_PNR_STAGE in
+  route) target=route stem=5_4_pnr_report ;;
+  place) target=place stem=3_7_pnr_report ;;
+  *)
+    echo "pnr: unknown stage $ALY_PNR_STAGE"
+    exit 2
+    ;;
+esac
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 summary=$work/summary.txt
@@ -38,11 +50,11 @@ for top in "${tops[@]}"; do
   reports=$work/reports/asap7/${build}_$top/base
   figures=$reports/pnr_figures.txt
   sed -i "/^$build $top /d" "$summary" 2>/dev/null || true
-  rm -f "$figures" "$reports/pnr_row.rst"
+  rm -f "$figures" "$reports/pnr_row.rst" "$reports/pnr_place_row.rst"
 
-  # run the stock flow through detailed route
-  echo "pnr: $build build, unit $top, log in $work/pnr_$top.log"
-  (cd "$work" && ulimit -v "$memory" && "${flow[@]}" route) >"$work/pnr_$top.log" 2>&1
+  # run the stock flow through detailed route, or through placement
+  echo "pnr: $build build, unit $top, $target stage, log in $work/pnr_$top.log"
+  (cd "$work" && ulimit -v "$memory" && "${flow[@]}" "$target") >"$work/pnr_$top.log" 2>&1
   routed=$?
 
   # check the synthesized netlist out of reset from X
@@ -63,10 +75,10 @@ for top in "${tops[@]}"; do
     continue
   fi
 
-  # extract and time the routed unit at both corners
-  echo "pnr: extraction and timing of $top"
+  # extract and time the unit at both corners
+  echo "pnr: timing of $top after $target"
   if ! (cd "$work" && ulimit -v "$memory" && ALY_PNR_REPORT="$figures" \
-    "${flow[@]}" run RUN_SCRIPT="$root/scripts/pnr_report.tcl" RUN_LOG_NAME_STEM=5_4_pnr_report) \
+    "${flow[@]}" run RUN_SCRIPT="$root/scripts/pnr_report.tcl" RUN_LOG_NAME_STEM=$stem) \
     >"$reports/pnr_timing.txt" 2>&1 || [ ! -s "$figures" ]; then
     echo "pnr: timing FAILED for $top"
     tail -20 "$reports/pnr_timing.txt"
@@ -76,7 +88,7 @@ for top in "${tops[@]}"; do
   fi
 
   # judge the unit from the flow's reports, and add its table row
-  if ! python3 "$root/scripts/pnr_table.py" "$root" "$work" "$build" "$top" >>"$summary"; then
+  if ! python3 "$root/scripts/pnr_table.py" "$root" "$work" "$build" "$top" "$ALY_PNR_STAGE" >>"$summary"; then
     failed=$((failed + 1))
   fi
   tail -n 1 "$summary"
@@ -85,7 +97,8 @@ done
 
 # collect the table rows of every unit judged so far
 cat "$work"/reports/asap7/*/base/pnr_row.rst >"$work/table.rst" 2>/dev/null
-echo "pnr: summary in $summary, table rows in $work/table.rst"
+cat "$work"/reports/asap7/*/base/pnr_place_row.rst >"$work/table_place.rst" 2>/dev/null
+echo "pnr: summary in $summary, table rows in $work/table.rst and $work/table_place.rst"
 cat "$summary" 2>/dev/null
 if [ "$failed" -ne 0 ]; then
   echo "pnr: $failed units FAILED"

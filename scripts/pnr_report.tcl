@@ -1,7 +1,12 @@
-# Place-and-route figures of one routed unit
+# Place-and-route figures of one unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 5_route.odb 5_route.sdc
+set stage [expr {[info exists ::env(ALY_PNR_STAGE)] ? $::env(ALY_PNR_STAGE) : "route"}]
+if {$stage eq "place"} {
+  load_design 3_place.odb 3_place.sdc
+} else {
+  load_design 5_route.odb 5_route.sdc
+}
 
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]
@@ -30,32 +35,40 @@ puts $report [format "area_um2 %.0f" $area]
 puts $report [format "core_um2 %.0f" $core_area]
 puts $report [format "utilization_pct %.1f" [expr {100.0 * $area / $core_area}]]
 
-# count signal nets with two or more pins, and those without wires
-set nets 0
-set routed 0
-foreach net [$block getNets] {
-  if {[$net getSigType] in {POWER GROUND}} {
-    continue
+# Placement stops before CTS, so its unit is timed with ideal clocks on
+# wires estimated from the placement.
+if {$stage eq "place"} {
+  estimate_parasitics -placement
+} else {
+  # count signal nets with two or more pins, and those without wires
+  set nets 0
+  set routed 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr nets
+    if {[$net getWire] != "NULL"} {
+      incr routed
+    }
   }
-  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
-    continue
-  }
-  incr nets
-  if {[$net getWire] != "NULL"} {
-    incr routed
-  }
-}
-puts $report [format "nets %d" $nets]
-puts $report [format "routed_nets %d" $routed]
-puts $report [format "unrouted_nets %d" [expr {$nets - $routed}]]
+  puts $report [format "nets %d" $nets]
+  puts $report [format "routed_nets %d" $routed]
+  puts $report [format "unrouted_nets %d" [expr {$nets - $routed}]]
 
-# extract the routed wires, then time both corners with propagated clocks
+  # extract the routed wires, and propagate the clocks
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  write_spef $::env(RESULTS_DIR)/5_route.spef
+  read_spef $::env(RESULTS_DIR)/5_route.spef
+  set_propagated_clock [all_clocks]
+}
+
+# time both corners
 # The scene queries return seconds, so slack is scaled to picoseconds.
-define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
-write_spef $::env(RESULTS_DIR)/5_route.spef
-read_spef $::env(RESULTS_DIR)/5_route.spef
-set_propagated_clock [all_clocks]
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check minmax} {setup max hold min} {
