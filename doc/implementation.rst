@@ -169,7 +169,10 @@ these delays, the top-level ports of ``aly_top`` included:
 The input delay is the driving unit's 500 ps plus the wire, and the output
 delay is the receiving unit's 2,300 ps plus the wire. The output delay of
 the driver and the input delay of the receiver therefore add up to the
-period on every boundary. A minimum output delay of −50 ps requires a unit
+period on every boundary. After CTS in a unit's place-and-route run
+both are counted from the clock edge at the unit's own registers (Place
+and route, Clock reference), so each pair still adds up to the period
+between the two units' flops. A minimum output delay of −50 ps requires a unit
 to hold its outputs for 50 ps after the clock edge, which is the minimum
 input delay the receiving unit assumes.
 
@@ -220,6 +223,12 @@ its last flop or, on a path without a flop, from its input delay.
      - 1,700
      - 1,600
      - 1,452 from ``array_llr_ready``
+   * - ``aly_kb`` ``disp_kb_ready``
+     - ``aly_kb_dispatch``
+     - 2,200
+     - 800
+     - 700
+     - not tabulated
    * - ``aly_kb_dispatch`` ``qr_disp_ready`` (``aly_kb_array``)
      - ``aly_qr``, ``aly_pm``
      - 1,700
@@ -228,9 +237,9 @@ its last flop or, on a path without a flop, from its input delay.
      - 1,094 from ``qr_disp_item``
    * - ``aly_qr`` ``rd_qr_re_ready``
      - ``aly_rd`` ``rd_re_ready``, ``aly_white`` ``white_qr_re_ready``
-     - 1,600
-     - 1,400
-     - 1,300
+     - 1,450
+     - 1,550
+     - 1,450
      - 940 from a flop, 1,184 from ``rd_qr_re_item``
    * - ``aly_qr`` ``rd_qr_chan_ready``
      - ``aly_rd`` ``rd_chan_ready``, ``aly_white`` ``white_qr_chan_ready``
@@ -238,12 +247,36 @@ its last flop or, on a path without a flop, from its input delay.
      - 1,100
      - 1,000
      - 871 from ``rd_qr_chan_item``
+   * - ``aly_mmse`` ``rd_mmse_re_ready``
+     - ``aly_rd`` ``rd_re_ready`` (through the fork)
+     - 1,600
+     - 1,550
+     - 1,300
+     - not tabulated
+   * - ``aly_mmse`` ``rd_mmse_chan_ready``
+     - ``aly_rd`` ``rd_chan_ready`` (through the fork)
+     - 1,900
+     - 1,100
+     - 1,000
+     - not tabulated
    * - ``aly_idft`` ``mmse_idft_ready``
      - ``aly_mmse``
      - 1,900
      - 1,100
      - 1,000
      - 549 from a flop, 837 from ``mmse_idft_item``
+   * - ``aly_white`` ``idft_white_ready``
+     - ``aly_idft``
+     - 1,800
+     - 1,200
+     - 1,100
+     - not tabulated
+   * - ``aly_white`` ``mmse_white_ready``
+     - ``aly_mmse``
+     - 1,800
+     - 1,200
+     - 1,100
+     - not tabulated
    * - ``aly_rd`` ``cfg_rd_start_ready``
      - ``aly_cfg``
      - 2,200
@@ -286,6 +319,24 @@ its last flop or, on a path without a flop, from its input delay.
      - 800
      - 700
      - 607 from a flop
+   * - ``aly_mmse`` ``busy``
+     - ``aly_pm`` ``unit_busy[1]``
+     - 1,900
+     - 1,100
+     - 1,000
+     - not tabulated
+   * - ``aly_qr`` ``busy``
+     - ``aly_pm`` ``unit_busy[2]``
+     - 1,900
+     - 1,100
+     - 1,000
+     - not tabulated
+   * - ``aly_white`` ``busy``
+     - ``aly_pm`` ``unit_busy[9]``
+     - 1,900
+     - 1,100
+     - 1,000
+     - not tabulated
    * - ``aly_rd`` ``rd_cfg_credit_take_valid``
      - ``aly_cfg``
      - 1,900
@@ -302,13 +353,17 @@ its last flop or, on a path without a flop, from its input delay.
 The figures are the larger of the two builds, from the netlists listed
 under Boundary check, and those of ``aly_qr`` are from the small build
 only. The readies of ``aly_qr`` reach ``aly_rd`` through the stream fork,
-which also takes the readies of ``aly_mmse``. ``aly_mmse`` keeps the
-2,400 ps output delay on them until its figures are known. ``aly_cfg`` gates its AXI-Lite readies with ``rst_n``
+which also takes the readies of ``aly_mmse``. The output delays of
+``aly_mmse`` are at least those of ``aly_qr``, so the sum with the input
+delay of ``aly_rd`` is at least the period (3,150 ps on the RE ready).
+The rows marked not tabulated were budgeted after the synthesis runs that
+gave the other figures. ``aly_cfg`` gates its AXI-Lite readies with ``rst_n``
 without a flop, so its ``rst_n`` takes 400 ps of input delay. The driving
 side is the last flop of the reset synchronizer in the glue, which has no
 output delay because it is not a unit port. The ``unit_busy`` bits follow
 the unit numbers of ``aly_pkg`` (``UNIT_RD`` is 0, ``UNIT_LIN`` 3,
-``UNIT_LLR`` 6, ``UNIT_WR`` 7), and a pair must move with them.
+``UNIT_MMSE`` 1, ``UNIT_QR`` 2, ``UNIT_LLR`` 6, ``UNIT_WR`` 7,
+``UNIT_WHITE`` 9), and a pair must move with them.
 
 The SDC has no multicycle path. Its only false path is the one from the
 ``rst_n`` input of ``aly_top`` to the reset synchronizer (see
@@ -1950,6 +2005,19 @@ The script exits non-zero if any unit fails, and a failing unit does not
 stop the others. A flow that stops (an error, or the memory limit) fails
 the unit.
 
+For a unit whose router does not fit the machine you can stop after
+detailed placement, which follows the flow's placement repair
+(``3_4_place_resized``):
+
+.. code-block:: sh
+
+   ALY_PNR_STAGE=place NUM_CORES=2 scripts/pnr.sh small build/pnr/place aly_wr
+
+The unit is then timed at both corners with ideal clocks, on wires
+estimated from the placement, before any hold repair. It is judged on its
+worst setup and hold slack and the reset check, and its row goes to
+``table_place.rst``.
+
 Settings
 ~~~~~~~~
 
@@ -1991,12 +2059,9 @@ The interface delays are those of Unit boundaries, with the per-port pairs.
 comes from the reset synchronizer of ``aly_top``. The false path from
 ``rst_n`` applies only when the synchronizer is in the netlist. The gated
 clocks leave ``aly_pm`` as clocks of the units they feed, so they carry no
-data delay, and their skew must be balanced when ``aly_top`` is built. Note
-that
-the input delays are referred to the ideal clock, while the unit's own flops
-see the propagated clock, so input hold is checked with the full clock
-insertion delay against it. The flow repairs this with hold buffers on the
-input paths.
+data delay, and their skew must be balanced when ``aly_top`` is built.
+After CTS the interface delays are referred to the unit's own clock tree
+(see Clock reference).
 
 OpenRCX is given one extraction model, so both corners are timed with the
 same parasitics.
@@ -2009,7 +2074,7 @@ Each unit leaves these files in the work folder:
    * - file
      - contents
    * - ``pnr_<top>.log``
-     - flow log through detailed route
+     - flow log through detailed route, or through placement
    * - ``reports/asap7/<build>_<top>/base/pnr_figures.txt``
      - the unit's figures, one per line
    * - ``reports/asap7/<build>_<top>/base/pnr_timing.txt``
@@ -2018,15 +2083,59 @@ Each unit leaves these files in the work folder:
      - router DRC violations
    * - ``netlist_<top>.log``
      - reset check of the synthesized netlist
-   * - ``reports/asap7/<build>_<top>/base/pnr_row.rst``
-     - the unit's row of the results table below
+   * - ``reports/asap7/<build>_<top>/base/pnr_row.rst``, ``pnr_place_row.rst``
+     - the unit's row of the results tables below
    * - ``summary.txt``
-     - one line per unit: verdict, cells, macros, area, utilization,
-       routed and unrouted nets, DRC violations, worst slack and TNS of
-       setup and hold at each corner, peak memory of detailed route, flow
-       time, netlist check, commit and the failing criteria
-   * - ``table.rst``
-     - the rows of every unit judged so far
+     - one line per unit: verdict, stage, cells, macros, area,
+       utilization, routed and unrouted nets, DRC violations, worst slack
+       and TNS of setup and hold at each corner, the largest peak memory of
+       a flow step and that step, flow time, netlist check, commit and the
+       failing criteria
+   * - ``table.rst``, ``table_place.rst``
+     - the rows of every unit judged so far, routed or placed
+
+Clock reference
+~~~~~~~~~~~~~~~
+
+Before CTS every port delay is referred to the ideal clock edge, as in
+synthesis. After CTS a unit's flops see that edge later, by the insertion
+delay of the unit's tree, while a port delay referred to the ideal edge
+does not move. An output budget then loses the whole insertion delay, an
+input budget gains it, and input hold is checked against it. In
+``aly_top`` a balanced tree gives the flops of every unit the same
+insertion delay, so the flops on both sides of a boundary see the same
+edge. The budget pairs of Unit boundaries are therefore kept, and after CTS
+they are referred to the clock edge at the unit's own flops. Each pair
+still adds up to the period, because both halves are counted from that
+one edge.
+
+``syn/clock_reference.tcl`` applies the rule. The flow sources it before
+CTS (``PRE_CTS_TCL``), and it wraps ``clock_tree_synthesis``, because the
+CTS step repairs timing before its ``POST_CTS_TCL`` hook runs. Once the
+tree is built, the script times the clock at every register clock pin,
+takes the register whose slow-corner insertion delay is the median,
+removes every port delay and reads ``syn/constraint.sdc`` again with
+``aly_clock_reference`` set to that pin. Every ``set_input_delay`` and
+``set_output_delay`` then takes ``-reference_pin``, and OpenSTA adds the
+propagated clock arrival at that pin to the port delay, at each corner with
+that corner's own delays. The ``clock_reference:`` lines of ``4_1_cts.log``
+give the spread of the insertion delays and the pin taken. Synthesis, the
+boundary check and the power flow read the SDC without
+``aly_clock_reference``, so their constraints are unchanged.
+
+A virtual clock with ``set_clock_latency -source`` was not used, because
+the SDC gives one latency for both corners, and OpenSTA picks its ``-min``
+or ``-max`` value by check, not by corner. Either the fast-corner hold
+checks would be counted from the slow corner's insertion delay or the
+slow-corner setup checks from the fast corner's.
+
+Two effects follow. Skew inside a unit is kept, so a flop clocked earlier
+or later than the reference gains or loses that difference at its ports,
+as it would in ``aly_top``. The minimum output delay of −50 ps is counted
+from the unit's own edge, so at the fast corner a unit must hold its
+outputs for 50 ps plus the 20 ps hold uncertainty after its own clock.
+Hold repair therefore adds delay to short output paths, where before it
+added delay to the input paths to make up for the insertion delay.
 
 Netlist reset check
 ~~~~~~~~~~~~~~~~~~~
@@ -2293,18 +2402,21 @@ should.
 Results
 ~~~~~~~
 
-Every run below is of commit ``e8ae259``, with its ``syn/config.mk`` and
-its ``syn/constraint.sdc``, which gives unit outputs 2,400 ps of maximum
-output delay besides the per-port pairs of Unit boundaries. The flow
-synthesized each unit in the first steps of ``scripts/pnr.sh`` and did not
-take the netlists of ``scripts/synth.sh``. Cells and area count standard
-cells (with buffers, hold cells and tie cells, without fillers and tap
-cells) and macros of the routed unit, and utilization is that area over
-the core area. Slack is the worst after detailed route, on extracted
-wires. Route memory is the peak resident memory of the detailed-route
-step. The flow time is the sum of the flow's steps from synthesis to
-detailed route, on two cores of a machine shared with seven synthesis runs
-of higher priority.
+The runs below are of commit ``b686570``, whose ``syn/constraint.sdc``,
+``syn/config.mk`` and ``syn/clock_reference.tcl`` refer the port delays to
+the unit's own clock tree after CTS (see Clock reference). Its RTL is that
+of commit ``e8ae259``. The flow synthesized each unit in the first steps
+of ``scripts/pnr.sh`` and did not take the netlists of
+``scripts/synth.sh``. Cells and area count standard cells (with buffers,
+hold cells and tie cells, without fillers and tap cells) and macros of the
+routed unit, and utilization is that area over the core area. Slack is the
+worst after detailed route, on extracted wires. Peak memory is the largest
+peak resident memory of one flow step, which was detailed route. The flow
+time is the sum of the flow's steps from synthesis to detailed route, on
+two cores, with ``nice -n 10``, on a machine shared with up to seven
+synthesis runs of higher priority at a load average near 20. Every run was
+started with at least 8 GB of memory available and under a limit of
+7,000,000 kB (``NUM_CORES=2 ALY_PNR_MEMORY_KB=7000000``).
 
 .. list-table::
    :header-rows: 1
@@ -2322,51 +2434,66 @@ of higher priority.
      - BC setup (ps)
      - BC hold (ps)
      - flow time (min)
-     - route memory (GB)
+     - peak memory (GB)
      - netlist reset
      - commit
      - command
    * - ``aly_pm``
      - large
-     - 6,605
-     - 787
-     - 43.6%
-     - 6,850
+     - 6,243
+     - 760
+     - 42.1%
+     - 6,488
      - 0
      - 0
-     - −17
-     - +48
-     - +144
-     - +10
-     - 68
-     - 3.5
+     - +89
+     - +24
+     - +208
+     - +8.9
+     - 128
+     - 2.4
      - pass
-     - ``e8ae259``
-     - ``NUM_CORES=2 ALY_PNR_MEMORY_KB=7000000 scripts/pnr.sh large <work> aly_pm``
+     - ``b686570``
+     - ``scripts/pnr.sh large <work> aly_pm``
 
-Each run was made under a memory guard, which stopped the flow when the
-machine's available memory fell under 3 GB and started it again from the
-last finished step once 5 GB were available. A stopped step is run again
-from its start, and the flow time leaves the lost runs out.
+The large ``aly_pm`` routes every net with no DRC violation and meets
+setup and hold at both corners, so it passes. It ran in one work folder in
+two parts. The flow's own targets ran through placement on commit
+``823f12c`` and CTS on ``b686570``, which differ only in
+``syn/clock_reference.tcl``, whose first version stopped CTS because the
+step erases ``SDC_FILE``. ``scripts/pnr.sh`` then found those steps done
+and ran global and detailed route, the timing and the reset check.
 
-The large ``aly_pm`` was stopped by the guard three times, twice in global
-route and once at half of the first iteration of detailed route, and
-finished in its fourth run. It routes every net with no DRC violation and
-meets hold at both corners and setup at the fast corner, but it misses
-setup at the slow corner by 16.6 ps (TNS −63.6 ps), so it fails. Its
-route memory is the peak of the whole detailed-route step (3.51 GB).
+After CTS the 513 registers of the large ``aly_pm`` see 161.4 to 176.9 ps
+of insertion delay at the slow corner, and the reference register 167.6 ps
+(93.1 ps at the fast corner). The repair after CTS found no setup
+violation and 11 hold violations (worst −6.9 ps, on ``unit_gate_open``),
+and added 9 hold buffers. The worst setup path after route is still a
+``unit_gate_open`` output, now at +89.2 ps: 144.2 ps of insertion delay at
+the launching flop against 147.5 ps at the reference, then 107.5 ps from
+clock to output, 43.4 ps in a hold buffer and 63.1 ps in an inverter and
+the output buffer. The hold buffer is there because the output must hold
+for 70 ps after the unit's own edge at the fast corner, and the same
+outputs give the worst hold slack (+8.9 ps). The detailed router needed
+four iterations (1,479, 120, 41 and 0 violations) and 61 minutes.
 
-The setup failure lies on the ``unit_gate_open`` outputs (worst
-``unit_gate_open[9]``). It is −39.9 ps after CTS, −35.5 ps after global
-route and −16.6 ps after detailed route on extracted wires. The budget
-pair gives ``aly_pm`` 300 ps from the clock edge to these ports, referred
-to the ideal clock, while the launching flop sees the propagated clock.
-After CTS the path takes 164 ps of clock insertion delay,
-111 ps from clock to output of the flop (``DFFASRHQNx1``) and 64 ps in an
-inverter and the output buffer. The receiving unit sees the same kind of
-insertion delay on its own flops, so the connection is not short once the
-clock tree of ``aly_top`` is balanced, but the unit does not close against
-its own SDC. The SDC was not changed.
+The small ``aly_pm`` was started by ``scripts/pnr.sh`` on commit
+``b686570`` and stopped by hand in the second iteration of detailed route,
+when the time for runs ended, so it has no row in the table. Its 458
+registers see 181.6 to 192.0 ps of insertion delay at the slow corner
+after CTS, and the reference register 186.8 ps (96.9 ps at the fast
+corner). The repairs after CTS and after global route found no setup
+violation, and added 7 and 1 hold buffers, the worst hold path ending at
+``pm_cfg_gate_open[7]``. The steps through global route took 26 minutes.
+The detailed router ended its first iteration after 7 minutes with 1,306
+violations, at 2.07 GB (0.54 GB before routing, 1.05 GB at 10% and 1.63 GB
+at 50%).
+
+On commit ``e8ae259``, with the port delays referred to the ideal edge, the
+large ``aly_pm`` routed with no violation and met hold, but missed setup at the
+slow corner by 16.6 ps on these outputs (−39.9 ps after CTS), because the
+launching flop saw 164 ps of insertion delay and the port delay none. That
+run had 6,605 cells, 787 µm² and 43.6% utilization, and took 68 minutes.
 
 Router memory
 ~~~~~~~~~~~~~
@@ -2383,7 +2510,8 @@ violations add little to it.
 The traces below show this. The figures are the resident memory that the
 router prints at every tenth of its first iteration (``5_2_route.log``).
 The ``aly_pm`` run of ``e8ae259`` was stopped by the memory guard at 50%,
-and the ``aly_cfg`` run of ``d30ff0d`` at 20%.
+and the ``aly_cfg`` run of ``d30ff0d`` at 20%. The ``aly_pm`` run of
+``b686570`` has the same die.
 
 .. list-table::
    :header-rows: 1
@@ -2410,6 +2538,17 @@ and the ``aly_cfg`` run of ``d30ff0d`` at 20%.
      - 1.76
      - 1.77
      - 1.70
+   * - ``aly_pm``
+     - large
+     - ``b686570``
+     - 6,636
+     - 144 (36)
+     - 0.54
+     - 1.17
+     - 1.62
+     - 1.74
+     - 1.74
+     - 1.67
    * - ``aly_cfg``
      - large
      - ``d30ff0d``
@@ -2427,16 +2566,19 @@ and by 29 MB for every one of ``aly_cfg``. The router of ``aly_cfg`` is
 therefore expected to level off near 4.0 GB (0.81 GB and 110 workers of
 29 MB) in its first iteration, under the 7,000,000 kB limit of a run.
 
-The peak of ``aly_pm`` came later, in the stubborn-tile iterations that
-repair the last four violations (M2 end-of-line). These iterations route
+In the ``e8ae259`` run the peak of ``aly_pm`` came later, in the
+stubborn-tile iterations that repair the last four violations (M2
+end-of-line). These iterations route
 the box around every violation nine times, with three costs for design
 rules and three for markers, and keep all nine workers until the batch
 ends. The router reached 3.59 GB there, against 1.77 GB in the first
 iteration, so this part grows by about 0.45 GB for every violation box
 left, whatever the size of the die. Whether ``aly_cfg`` stays under the
 limit therefore depends on how many violations reach these iterations.
-The first attempt at ``aly_cfg``, on an earlier commit whose logs were not
-kept, met a 6,000,000 kB limit in its second iteration. The limit is set
+The ``b686570`` run of ``aly_pm`` left no violation for these iterations
+(1,479, 120, 41 and 0 after its four iterations), and its router peaked at
+2.45 GB in the second iteration, 2.51 GB for the whole step. The first
+attempt at ``aly_cfg``, on an earlier commit whose logs were not kept, met a 6,000,000 kB limit in its second iteration. The limit is set
 with ``ulimit -v`` and so counts virtual memory, but the virtual size of
 the ``aly_pm`` router stayed within 0.25 GB of its resident size. A larger
 die, a lower utilization or a wider pin spacing would not lower the
@@ -2458,14 +2600,14 @@ the machine.
 Not run
 ~~~~~~~
 
-The units below have not been placed and routed. Their best figure is the
+The units below have not been routed. Their best figure is the
 worst setup slack of synthesis at the slow corner, with ideal clocks. The
 figures of commit ``e8ae259`` come from ``scripts/synth.sh <build> <work>
 <unit>`` with the current SDC, and the others from the synthesis results
 table above, on the commits and SDC stated there. No placement-stage
-timing was run for any of them, because one flow run at a time was
-allowed on the shared machine and the guard stopped even the global route
-of ``aly_pm`` (0.33 GB) twice.
+timing was run for any of them (``ALY_PNR_STAGE=place``), because one flow
+run at a time was allowed on the shared machine and the two ``aly_pm``
+runs took the time available.
 
 .. list-table::
    :header-rows: 1
@@ -2483,7 +2625,7 @@ of ``aly_pm`` (0.33 GB) twice.
      - +1,444
      - 4.3
      - earlier, see the synthesis table
-     - not run on ``e8ae259``, for lack of time behind ``aly_pm``
+     - not run on ``e8ae259`` or ``b686570``, for lack of time behind ``aly_pm``
    * - ``aly_wr``
      - large
      - 26,633
@@ -2553,7 +2695,7 @@ of ``aly_pm`` (0.33 GB) twice.
      - +87.2
      - 1.7
      - ``e8ae259``
-     - not run, for lack of time behind the large ``aly_pm``
+     - stopped in detailed route on ``b686570``, for lack of time (see Results)
    * - ``aly_cfg``
      - small
      - 12,479

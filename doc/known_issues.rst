@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. On commit ``e8ae259`` with the current SDC only the large build's ``aly_pm`` was run. It routes with no DRC violation and meets hold at both corners, but misses setup at the slow corner by 16.6 ps on ``unit_gate_open`` (below). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` of the large build is expected near 4 GB in its first iteration, and it was not run on ``e8ae259`` for lack of time, nor were the small build's ``aly_pm`` and ``aly_cfg``. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing of ``aly_llr``, ``aly_rd`` and ``aly_lin`` was not run, because one flow run at a time was allowed on the shared machine and the memory guard stopped even the 0.33 GB global route of ``aly_pm`` twice. The glue of ``aly_top`` is not routed.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` of the same commit met setup after CTS and after global route, but it was still in the second iteration of detailed route (1,306 violations after the first) when the time for runs ended, and it was stopped there, so it has no routed figures. ``aly_cfg`` of either build was not run, because the two ``aly_pm`` runs took the time available on the shared machine (the large one waited 17 minutes for 8 GB of free memory and took 128 minutes of flow time). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` is expected near 4 GB in its first iteration. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing (``ALY_PNR_STAGE=place``) of the small ``aly_llr``, ``aly_lin``, ``aly_rd`` and ``aly_wr`` was not run, for the same lack of time. The glue of ``aly_top`` is not routed.
    * - netlist checks
      - The synthesized netlists of commit ``e8ae259`` leave reset from X in Icarus with every control output known, for all 11 units of the small build and 10 of the 13 units of the large build (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr``, ``aly_mmse`` and ``aly_kb`` were not checked, because their synthesis was still running after 2 hours 20 minutes when the results were taken. At the measured 10 kB per cell the check of each would need about 11 to 13.5 GB, near the 14,000,000 kB limit of one run, and it can start only after the synthesis runs have ended. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
@@ -130,11 +130,11 @@ Weaknesses
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
-     - ``scripts/pnr_table.py`` has read the reports of one routed unit, the large ``aly_pm`` of ``e8ae259``. Its figures agree with the flow's logs (no violation in the router's last count and an empty ``5_route_drc.rpt``, and the worst paths of ``pnr_timing.txt``). A unit with violations left has not been read.
-   * - setup of aly_pm on unit_gate_open
-     - The large ``aly_pm`` misses setup at the slow corner by 16.6 ps after detailed route (−39.9 ps after CTS) on its ``unit_gate_open`` outputs. Their 300 ps budget is referred to the ideal clock, and the launching flop sees 164 ps of clock insertion delay. The receiving units see the same kind of delay, so the connection closes once the clock tree of ``aly_top`` is balanced, but the unit fails against its own SDC, which has not been changed.
+     - ``scripts/pnr_table.py`` has read the reports of routed units with no violation left only (the large ``aly_pm`` of ``e8ae259`` and of ``b686570``). A unit with violations left was checked on a made-up set of reports only, with three entries in ``5_route_drc.rpt``, the same count as the router's last line and a negative setup slack, on which it failed the unit and still wrote its row. On the same reports it also stopped with an error when the two counts differed, when a report or a step log was missing and when a figure line did not parse. The placement stage of the script has been run on made-up reports only.
+   * - clock reference of the unit runs
+     - After CTS each unit is timed with its port delays referred to the clock at its median register, which assumes that the tree of ``aly_top`` gives the registers of every unit the same insertion delay. That tree has not been built, so the assumption is not checked, and the skew of the gated clocks of ``aly_pm`` (``unit_clk``) against the ungated clock is not part of any unit run. Skew inside a unit is timed (161.4 to 176.9 ps of insertion delay at the slow corner in the large ``aly_pm``). Because output hold is also counted from the unit's own edge, short output paths take hold buffers, such as the 43 ps (slow corner) on each ``unit_gate_open`` output of the large ``aly_pm``.
    * - router memory of aly_cfg
-     - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen.
+     - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen. It was not run on ``b686570``, for lack of time.
    * - area waste not yet removed
      - The area account (``implementation.rst``, Area account) found waste in the K-best level stages and measured three changes that take level 7 of the large engine and its expansion from 121,707 to 91,692 generic cells, with bit-exact lists and unchanged rate in the engine's unit tests. They are not in this RTL, because the engine is signed off on the unchanged RTL and the changes have not been synthesized. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule are missing, because its three largest units did not finish synthesis.
    * - aly_qr pass-through of jobs without QR
