@@ -2014,9 +2014,9 @@ detailed placement, which follows the flow's placement repair
    ALY_PNR_STAGE=place NUM_CORES=2 scripts/pnr.sh small build/pnr/place aly_wr
 
 The unit is then timed at both corners with ideal clocks, on wires
-estimated from the placement, before any hold repair. It is judged on its
-worst setup and hold slack and the reset check, and its row goes to
-``table_place.rst``.
+estimated from the placement. It is judged on its worst setup slack and
+the reset check, and its row goes to ``table_place.rst``. Hold slack is
+listed but not judged, because the flow repairs hold only after CTS.
 
 Settings
 ~~~~~~~~

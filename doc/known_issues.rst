@@ -130,7 +130,7 @@ Weaknesses
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
-     - ``scripts/pnr_table.py`` has read the reports of routed units with no violation left only (the large ``aly_pm`` of ``e8ae259`` and of ``b686570``). A unit with violations left was checked on a made-up set of reports only, with three entries in ``5_route_drc.rpt``, the same count as the router's last line and a negative setup slack, on which it failed the unit and still wrote its row. On the same reports it also stopped with an error when the two counts differed, when a report or a step log was missing and when a figure line did not parse. The placement stage of the script has been run on made-up reports only.
+     - ``scripts/pnr_table.py`` has read the reports of routed units with no violation left only (the large ``aly_pm`` of ``e8ae259`` and of ``b686570``). A unit with violations left was checked on a made-up set of reports only, with three entries in ``5_route_drc.rpt``, the same count as the router's last line and a negative setup slack, on which it failed the unit and still wrote its row. On the same reports it also stopped with an error when the two counts differed, when a report or a step log was missing and when a figure line did not parse. The placement stage was tried on the placed large ``aly_pm`` of ``b686570`` alone (``scripts/pnr_report.tcl`` with ``ALY_PNR_STAGE=place`` on its ``3_place.odb``, +99.3 ps setup at the slow corner and −7.9 ps hold at the fast corner before hold repair), not through a whole ``ALY_PNR_STAGE=place`` run of ``scripts/pnr.sh``.
    * - clock reference of the unit runs
      - After CTS each unit is timed with its port delays referred to the clock at its median register, which assumes that the tree of ``aly_top`` gives the registers of every unit the same insertion delay. That tree has not been built, so the assumption is not checked, and the skew of the gated clocks of ``aly_pm`` (``unit_clk``) against the ungated clock is not part of any unit run. Skew inside a unit is timed (161.4 to 176.9 ps of insertion delay at the slow corner in the large ``aly_pm``). Because output hold is also counted from the unit's own edge, short output paths take hold buffers, such as the 43 ps (slow corner) on each ``unit_gate_open`` output of the large ``aly_pm``.
    * - router memory of aly_cfg

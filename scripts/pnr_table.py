@@ -103,9 +103,11 @@ def main():
         print(f"pnr_table: {build} {top} FAIL, {problem}")
         return 2
 
-    # judge against the sign-off criteria of the stage
+    # Judge against the sign-off criteria of the stage. The flow repairs hold
+    # only after CTS, so a placed unit is judged on setup alone.
+    judged = [name for name in TIMING if name.endswith("wns_ps") and (stage == "route" or "setup" in name)]
     failing = [name for name in ("unrouted_nets", "drc_violations") if values.get(name, 0) != 0]
-    failing += [name for name in TIMING if name.endswith("wns_ps") and values[name] < 0]
+    failing += [name for name in judged if values[name] < 0]
     if netlist != "PASS":
         failing.append("netlist_reset")
     verdict = "FAIL" if failing else "PASS"
