@@ -2487,7 +2487,8 @@ violation, and added 7 and 1 hold buffers, the worst hold path ending at
 ``pm_cfg_gate_open[7]``. The steps through global route took 26 minutes.
 The detailed router ended its first iteration after 7 minutes with 1,306
 violations, at 2.07 GB (0.54 GB before routing, 1.05 GB at 10% and 1.63 GB
-at 50%).
+at 50%), and had reached 70% of the second (736 violations) after 33
+minutes when it was stopped at 15:15 UTC.
 
 On commit ``e8ae259``, with the port delays referred to the ideal edge, the
 large ``aly_pm`` routed with no violation and met hold, but missed setup at the
