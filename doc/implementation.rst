@@ -1980,7 +1980,10 @@ level 1 to +675.0 ps in level 2 of the large engine).
 
 The changes take 16.4% of the cells and 13.2% of the area from the large
 engine, and 13.7% and 10.7% from the small one. The top-level tests of
-``make test`` ran on this RTL in the ``.ci/run`` that the README names.
+``make test`` ran on this RTL in the ``.ci/run`` of commit a147374, where
+every run matched the model except the listed known failures and seven
+runs that stopped on an ``aly_wr`` checker lemma. Those seven passed on
+commit 39e4739 (``verification.rst``, Run times).
 
 Open issues
 ~~~~~~~~~~~

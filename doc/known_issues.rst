@@ -113,7 +113,7 @@ Weaknesses
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time
-     - The last ``.ci/run`` (commit d906dc0, before the known-failure list named ``dfts_mixed_traffic`` seed 6) took 55 minutes 46 seconds on 8 cores, over the 30-minute aim, with a second ``.ci/run`` beside it for its first 29 minutes. Its test step took 1,704 s and its mutants 1,277 s. ``make test`` and ``make mutants`` now share the cores through ``scripts/pool.py``, and the mutants start from the test builds (``verification.rst``, Continuous integration). Only pieces of the new flow have been timed, on a machine loaded by other work, so neither the time on 8 cores nor the time on 2 cores is known.
+     - The ``.ci/run`` of commit a147374 took 51 minutes 12 seconds on 8 cores shared with other work, over the 30-minute aim (``verification.rst``, Run times). From the processor times of its test and mutant jobs (13,402 s), ``.ci/run`` on 2 cores would take at least 112 minutes before lint, elaboration and the proofs, so it is expected to come near or past the 120 minutes of CI there. A run pinned to 2 cores was stopped unfinished, so the time on 2 cores has not been measured. Cutting it needs fewer or shorter top-level runs, or coverage builds shared with the mutants, none of which has been done.
    * - run order before a full run
      - ``dv/run_times.tsv`` holds the processor times of the small build's top-level runs, the ``aly_idft`` runs and a few builds only. Every other job starts in the default order of its suite, so a long run of the large build can start late and lengthen the end of ``make test`` until the file is refreshed from a full run.
    * - unit cycle budget above the time-out

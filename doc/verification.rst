@@ -4924,7 +4924,30 @@ that build wait for.
 Run times
 ~~~~~~~~~
 
-The last full ``.ci/run`` (commit d906dc0, before the pool) took 55
+The ``.ci/run`` of commit a147374, in a fresh clone with an empty HOME on
+the 8-core machine, took 51 minutes 12 seconds while other work (the end
+of two synthesis runs, a netlist check, a boundary check and layout and
+proof runs) shared the machine: 1,669 s for ``make test`` (465 jobs) with
+457 s of lint and elaboration beside it, 2 s for coverage, 170 s for the
+proofs and 1,219 s for the 30 mutants. It failed, on the ``aly_wr`` state
+lemmas in seven large-build runs and on the format of one checker file,
+both corrected in commit 39e4739 (``known_issues.rst``). On that commit
+the seven runs (``perf_target1_k8`` seeds 0 to 3, ``perf_target1_k16``,
+``perf_target1_k16_auto`` and ``perf_target2`` seed 0) were run again in a
+large testbench built by ``dv/tb/top/build.sh large`` and passed, with the
+target figures of the README, and ``make lint`` passed. The other steps of
+``.ci/run`` were not repeated on 39e4739. The pool's
+``times.tsv`` gives 8,261 processor seconds for the jobs of ``make test``
+and 5,141 for the mutants. On 2 cores these alone would take at least
+6,700 s (112 minutes) if the two cores were never idle, before lint,
+elaboration and the proofs, so ``.ci/run`` is expected to take about two
+hours there. A run pinned to 2 cores was started on commit 94bbacf and
+stopped after 63 minutes, with 8 of its 465 test jobs done, because it
+could not end within the time available. Its builds took 2,241 s (small
+top level, 982 processor seconds) and 3,193 s (large top level, 1,915
+processor seconds) of wall-clock time.
+
+An earlier full ``.ci/run`` (commit d906dc0, before the pool) took 55
 minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
 first 29 minutes: 233 s for lint and elaboration, 1,704 s for ``make test``
 (421 runs), 3 s for coverage, 129 s for the proofs and 1,277 s for the 30
