@@ -498,7 +498,10 @@ The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
 fit, and the check passes with the worst at 2,127.8 ps. The sums do not
 depend on the budget pairs, which set only each unit's own slack. The
 large build's check fails, because its ``aly_mmse`` and ``aly_qr`` have no
-netlist of this RTL.
+netlist of this RTL. The 122 connections among its other units and the
+glue were timed and fit, the worst at 1,474.5 ps (``rd_cfg_credit_take_valid``
+from ``aly_rd`` to ``aly_cfg``), but every connection to or from
+``aly_qr`` and ``aly_mmse`` is missing from that figure.
 The worst connections of the small build were:
 
 .. list-table::

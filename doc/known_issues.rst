@@ -37,7 +37,7 @@ Targets
    * - 2, LTE-A 4 × 1,200 DFT-spread beside a full-band CP-OFDM carrier at G = 2
      - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
-     - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and e8ae259 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` and ``aly_qr`` netlists. The build is synthesized unit by unit, not as one netlist.
+     - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and e8ae259 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` and ``aly_qr`` netlists, although its 122 connections among the other units fit (worst 1,474.5 ps). The build is synthesized unit by unit, not as one netlist.
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
