@@ -111,7 +111,7 @@ Weaknesses
    * - ports with ``test_en`` high
      - The ports do not follow the same cycles as with ``test_en`` low. In ``rule_test_en`` the two runs of one seed first differ 586 and 1,875 cycles after reset on the large build and 457 and 589 on the small build (seeds 1 and 2), each time at the AW of a write burst, which comes two cycles earlier with ``test_en`` high in both large runs, two cycles later in small seed 1 and one cycle earlier in small seed 2. With ``test_en`` high an idle ``m_axi_bready`` can also differ. ``units/aly_pm.rst`` states that the handshakes are the same as in mission mode. ``interface.rst`` promises no cycle timing for ``test_en``, so the test reports the difference and does not fail on it.
    * - formal proof times under load
-     - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
+     - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. With a load average near 19, ``kb_level`` also reached the limit, against 69 s in the ``.ci/run`` of a147374. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time
      - The ``.ci/run`` of commit a147374 took 51 minutes 12 seconds on 8 cores shared with other work, over the 30-minute aim (``verification.rst``, Run times). From the processor times of its test and mutant jobs (13,402 s), ``.ci/run`` on 2 cores would take at least 112 minutes before lint, elaboration and the proofs, so it is expected to come near or past the 120 minutes of CI there. A run pinned to 2 cores was stopped unfinished, so the time on 2 cores has not been measured. Cutting it needs fewer or shorter top-level runs, or coverage builds shared with the mutants, none of which has been done.
    * - run order before a full run
