@@ -4942,8 +4942,9 @@ and 5,141 for the mutants. On 2 cores these alone would take at least
 6,700 s (112 minutes) if the two cores were never idle, before lint,
 elaboration and the proofs, so ``.ci/run`` is expected to take about two
 hours there. A run pinned to 2 cores was started on commit 94bbacf and
-stopped after 63 minutes, with 8 of its 465 test jobs done, because it
-could not end within the time available. Its builds took 2,241 s (small
+abandoned when its test step had run 63 minutes with 8 of its 465 jobs
+done, because it could not end within the time available. Its later steps
+went on beside the 8-core run until they were stopped. Its builds took 2,241 s (small
 top level, 982 processor seconds) and 3,193 s (large top level, 1,915
 processor seconds) of wall-clock time.
 
