@@ -3,40 +3,27 @@
 
 import sys
 
-from replay import INSTANCES, SCOPE
-
-sys.path.insert(0, __file__.rsplit("/", 2)[0] + "/netlist")
-from make_tb import ports  # noqa: E402
+from replay import INSTANCES, SCOPE, ports, read_header, value_change
 
 
 def changes(path, scope, names):
     """Every (step, value) of the named signals of one scope."""
-    codes, where = {}, []
     found = {name: [] for name in names}
     with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if not words:
-                continue
-            if words[0] == "$scope":
-                where.append(words[2])
-            elif words[0] == "$upscope":
-                where.pop()
-            elif words[0] == "$var" and tuple(where) == scope and words[4] in found:
-                codes.setdefault(words[3], []).append(words[4])
-            elif words[0] == "$enddefinitions":
-                break
+        codes = {}
+        for code, entries in read_header(handle).items():
+            for where, name, width in entries:
+                if where == scope and name in found:
+                    codes.setdefault(code, []).append(name)
         step = 0
         for line in handle:
             if line[0] == "#":
                 step = int(line[1:])
                 continue
-            if line[0] == "b":
-                bits, code = line[1:].split()
-            elif line[0] in "01xz":
-                bits, code = line[0], line[1:].strip()
-            else:
+            change = value_change(line)
+            if change is None:
                 continue
+            bits, code = change
             for name in codes.get(code, ()):
                 found[name].append((step, bits))
     return found

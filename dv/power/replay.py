@@ -51,6 +51,16 @@ def read_header(handle):
     sys.exit("replay: no $enddefinitions in the trace")
 
 
+def value_change(line):
+    """The bits and code of a value-change line, or None for other lines."""
+    if line[0] == "b":
+        bits, code = line[1:].split()
+        return bits, code
+    if line[0] in "01xz":
+        return line[0], line[1:].strip()
+    return None
+
+
 def main():
     trace, netlists, work, limit = sys.argv[1:5]
     units = sys.argv[5:]
@@ -114,12 +124,10 @@ def main():
             # a limit of 0 takes every cycle of the trace
             if limit and cycles >= limit:
                 break
-            if line[0] == "b":
-                bits, code = line[1:].split()
-            elif line[0] in "01xz":
-                bits, code = line[0], line[1:].strip()
-            else:
+            change = value_change(line)
+            if change is None:
                 continue
+            bits, code = change
             bits = bits.replace("x", "0").replace("z", "0")
             rising = bits == "1" and values.get(code) == "0"
 
