@@ -151,11 +151,17 @@ build() {
     --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
   status=$?
 
+  # Compile the K-best model at -O1 with coverage, because at -O2 gcc spends
+  # over 3 minutes on one of its files, and the kb runs take no longer.
+  bench_options=$make_options
+  [ -z "$coverage" ] || [ "$bench" != kb ] || bench_options="OPT_FAST=-O1 OPT_GLOBAL=-O2"
+
   # ALY_REUSE names an earlier build/unit folder whose build of this bench
   # was copied into the output folder. Generated files equal to its own keep
   # their timestamps, so make recompiles only the files that changed. The
   # makefiles are compared as in dv/tb/top/build.sh.
   if [ $status -eq 0 ] && [ -n "${ALY_REUSE:-}" ]; then
+    header_changed=0
     for file in "$out/$name"/*.cpp "$out/$name"/*.h "$out/$name"/*.mk; do
       previous=$ALY_REUSE/$name/$(basename "$file")
       if cmp -s "$file" "$previous"; then
@@ -163,8 +169,16 @@ build() {
       elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
         sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
         touch -r "$previous" "$file"
+      elif [ "${file%.h}" != "$file" ]; then
+        header_changed=1
       fi
     done
+
+    # compile a full rebuild of a coverage copy at -O0, as dv/tb/top/build.sh does
+    if [ $header_changed = 1 ] && [ -n "$make_options" ]; then
+      echo "generated headers differ from $ALY_REUSE/$name, model files compiled at -O0" >> "$out/$name.build.log"
+      bench_options="OPT_FAST=-O0 OPT_GLOBAL=-O2"
+    fi
   fi
 
   [ -z "$coverage" ] || [ $status -ne 0 ] || touch "$out/$name/coverage.stamp"
@@ -173,7 +187,7 @@ build() {
   if [ $status -eq 0 ]; then
     jobs="-j ${ALY_BUILD_JOBS:-2}"
     [ "${ALY_JOBSERVER:-0}" = 1 ] && jobs=""
-    make -C "$out/$name" -f "Vtb_${bench}_top.mk" $jobs $make_options >> "$out/$name.build.log" 2>&1
+    make -C "$out/$name" -f "Vtb_${bench}_top.mk" $jobs $bench_options >> "$out/$name.build.log" 2>&1
     status=$?
   fi
   if [ $status -ne 0 ]; then

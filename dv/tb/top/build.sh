@@ -87,6 +87,7 @@ verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage $trace \
 # is ALY_REUSE_ROOT, is compared with that root replaced by this one.
 # Otherwise every copy would compile the Verilator runtime again.
 if [ -n "${ALY_REUSE:-}" ]; then
+  header_changed=0
   for file in "$out"/*.cpp "$out"/*.h "$out"/*.mk; do
     previous=$ALY_REUSE/$(basename "$file")
     if cmp -s "$file" "$previous"; then
@@ -94,8 +95,21 @@ if [ -n "${ALY_REUSE:-}" ]; then
     elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
       sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
       touch -r "$previous" "$file"
+    elif [ "${file%.h}" != "$file" ]; then
+      header_changed=1
     fi
   done
+
+  # A fault that changes a generated header recompiles every model file, so
+  # a coverage copy then compiles its hot code at -O0, which takes about a
+  # fifth of the processor time of -O2 and leaves the one run short. Every
+  # generated header is a dependency of both precompiled headers, so these
+  # are rebuilt with the same flags, as GCC requires. The testbench and
+  # reference model objects do not include those headers and keep -O2.
+  if [ "$header_changed" = 1 ] && [ -n "$make_options" ]; then
+    echo "generated headers differ from $ALY_REUSE, model files compiled at -O0"
+    make_options="OPT_FAST=-O0 OPT_GLOBAL=-O2"
+  fi
 fi
 
 # Under scripts/pool.py make takes its job slots from the pool, and an
