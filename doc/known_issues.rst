@@ -113,9 +113,9 @@ Weaknesses
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. With a load average near 19, ``kb_level`` also reached the limit, against 69 s in the ``.ci/run`` of a147374. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time
-     - The ``.ci/run`` of commit a147374 took 51 minutes 12 seconds on 8 cores shared with other work, over the 30-minute aim (``verification.rst``, Run times). From the processor times of its test and mutant jobs (13,402 s), ``.ci/run`` on 2 cores would take at least 112 minutes before lint, elaboration and the proofs, so it is expected to come near or past the 120 minutes of CI there. A run pinned to 2 cores was stopped unfinished, so the time on 2 cores has not been measured. Cutting it needs fewer or shorter top-level runs, or coverage builds shared with the mutants, none of which has been done.
+     - The ``.ci/run`` of commit a147374 took 51 minutes 12 seconds on 8 cores shared with other work, over the 30-minute aim (``verification.rst``, Run times). From the processor times of its test and mutant jobs (13,402 s), ``.ci/run`` on 2 cores would take at least 112 minutes before lint, elaboration and the proofs, so it is expected to come near or past the 120 minutes of CI there. A run pinned to 2 cores was stopped unfinished, so the time on 2 cores has not been measured. Commit eb74c04 compiles the mutant copies that change a generated header at ``-O0`` and the ``kb`` benches at ``-O1``, which saves 2,894 processor seconds on the jobs measured (``verification.rst``, Run times). ``.ci/run`` is then expected to take 90 to 100 minutes on 2 cores, which has not been measured either. The top-level builds (1,911 s and 887 s in the run of a147374) still compile at ``-O2``, and ``-O1`` was not tried on them, because the run time of the large build's tests at ``-O1`` and the verdicts of the top-level mutants from such seeds were not measured.
    * - run order before a full run
-     - ``dv/run_times.tsv`` holds the processor times of the small build's top-level runs, the ``aly_idft`` runs and a few builds only. Every other job starts in the default order of its suite, so a long run of the large build can start late and lengthen the end of ``make test`` until the file is refreshed from a full run.
+     - ``dv/run_times.tsv`` holds the processor times of the small build's top-level runs, the ``aly_idft`` runs, the builds of both top levels and of five unit benches, the longest large-build run and 12 mutants only. Every other job starts in the default order of its suite, so a long run of the large build can start late and lengthen the end of ``make test`` until the file is refreshed from a full run.
    * - unit cycle budget above the time-out
      - The cycle budget of the ``aly_idft`` bench, 40 million cycles, would take about 1,300 s at the measured 30,000 cycles per processor second, past the 600 s time-out of ``run_unit_tests.sh``, while ``idft_cycles``, its longest run, needs 2.3 million. A fault that keeps the ports moving without finishing would therefore end on the time-out, which counts as not decided, not on the watchdog. The no-transfer limit of 200,000 cycles still catches a unit that stops. The ``aly_white`` budget of 60 million cycles has not been timed.
    * - unit boundary check before placement

@@ -4091,7 +4091,11 @@ and a summary. Each mutant starts from a copy of the testbench build that
 a missing one is built first, without coverage. The copy is built with
 coverage when its seed has it. Generated files that the fault leaves
 unchanged keep the seed's timestamps, so make recompiles only the few files
-that differ. A top-level row runs its test on its build. A unit row runs its
+that differ. A fault that removes or adds a register of the model, as when
+it makes one constant, changes a generated header, and every model file is
+then compiled again. A coverage copy compiles them at ``-O0`` in that case,
+which takes about a fifth of the processor time of ``-O2``, and its one run
+stays short. A top-level row runs its test on its build. A unit row runs its
 test and seed on every bench that lists the test, the large build's first,
 and the mutant is caught only if the test fails on all of them.
 
@@ -4947,6 +4951,82 @@ done, because it could not end within the time available. Its later steps
 went on beside the 8-core run until they were stopped. Its builds took 2,241 s (small
 top level, 982 processor seconds) and 3,193 s (large top level, 1,915
 processor seconds) of wall-clock time.
+
+Commit eb74c04 cuts the processor time of the longest mutants and unit
+builds and leaves every test, seed, mutant and coverage count as it was. A
+mutant copy whose generated headers differ from its seed's compiles every
+model file again, and it now compiles the hot code at ``-O0``. The ``kb``
+and ``kb_small`` coverage builds compile their hot code at ``-O1``, because
+at ``-O2`` gcc spent 184 s on one ``kb`` file. The table gives processor
+seconds measured with ``/usr/bin/time`` at ``ALY_BUILD_JOBS=2`` under
+``nice`` on the shared 6-core machine, on the RTL and tests of commit
+db9bba7. A "before" figure comes from the pool's ``times.tsv`` of the
+``.ci/run`` of a147374 unless it names the scripts of db9bba7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - command
+     - before
+     - after
+   * - ``kb`` bench with coverage
+     - ``ALY_COVERAGE=1 dv/tb/run_unit_tests.sh --build kb``
+     - 603, and 484 with the scripts of db9bba7
+     - 223
+   * - ``kb_small`` bench with coverage
+     - ``ALY_COVERAGE=1 dv/tb/run_unit_tests.sh --build kb_small``
+     - 529
+     - 127
+   * - the 17 ``kb`` runs
+     - ``dv/tb/run_unit_tests.sh --run kb ...``
+     - 10.5 with the scripts of db9bba7, all passed
+     - 11.7, all passed, coverage data equal byte for byte
+   * - the 10 ``kb_small`` runs
+     - ``dv/tb/run_unit_tests.sh --run kb_small ...``
+     - not measured
+     - 1.8, all passed
+   * - mutant M16, headers changed
+     - ``scripts/mutant_one.sh M16``
+     - 802, and 732 with the scripts of db9bba7
+     - 151
+   * - mutant M22, headers changed
+     - ``scripts/mutant_one.sh M22``
+     - 793
+     - 157
+   * - mutant M29, headers changed in both benches
+     - ``scripts/mutant_one.sh M29``
+     - 1,032
+     - 207
+   * - mutant M13, headers unchanged on db9bba7
+     - ``scripts/mutant_one.sh M13``
+     - 809
+     - 51
+   * - mutant M07, headers unchanged
+     - ``scripts/mutant_one.sh M07``
+     - 193
+     - 170
+   * - mutants M20, M21 and M28, from the ``-O1`` seeds
+     - ``scripts/mutant_one.sh``
+     - not measured
+     - 52, 53 and 36
+   * - small top-level build with coverage, not changed
+     - ``ALY_COVERAGE=1 dv/tb/top/build.sh small``
+     - 887
+     - 917
+
+The eight mutants run here were all killed, as in the ``.ci/run`` of
+a147374. M16 failed at cycle 366 of ``job_two_codewords`` seed 1 both
+before and after, and M29 failed at cycles 59 and 36 of ``kb_random`` seed
+1 in ``kb`` and ``kb_small``. M13 recompiled three
+files, so its time on db9bba7 does not depend on the change, and its 809 s
+in the ``.ci/run`` of a147374 have not been explained. ``.ci/run`` was not
+run on eb74c04. The changed jobs save 2,894 processor seconds against the
+13,388 of the jobs of a147374, which leaves 10,494 s, or 9,713 s if M13 and
+M07 take the times above. Shared by 2 cores that never idle, this is 81 to
+87 minutes for ``make test`` and ``make mutants``. Lint, elaboration, the
+proofs and the package installation come on top, so ``.ci/run`` is expected
+to take about 90 to 100 minutes on 2 cores.
 
 An earlier full ``.ci/run`` (commit d906dc0, before the pool) took 55
 minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
