@@ -111,6 +111,12 @@ module aly_wr_checker
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned LEN_DEPTH = 32;
   localparam int unsigned LEN_PTR_W = $clog2(LEN_DEPTH);
+
+  // Bound each stream by the largest one the interface allows (1,467,648
+  // bytes). That is above 2^20, so a byte count of a legal job can have its
+  // top bit set, but it is far enough below 2^21 that no count wraps.
+  localparam int unsigned STREAM_BYTES_MAX = SYMBOLS_MAX * SUBCARRIERS_MAX * CW0_BYTES_MAX;
+
   logic w_fire;
   logic b_fire;
   logic [COUNT_W-1:0] aw_count_q;
@@ -626,7 +632,8 @@ module aly_wr_checker
         job_ok[x] &= in_bytes_q[x][c] == '0 || base[BEAT_OFFSET_W-1:0] == '0;
         base[BEAT_OFFSET_W-1:0] = '0;
         job_ok[x] &= out_bytes_q[x][c] <= packed_bytes_q[x][c] &&
-            packed_bytes_q[x][c] <= in_bytes_q[x][c] && !in_bytes_q[x][c][BYTE_COUNT_W-1];
+            packed_bytes_q[x][c] <= in_bytes_q[x][c] &&
+            in_bytes_q[x][c] <= byte_count_t'(STREAM_BYTES_MAX);
         if (here) begin
           job_ok[x] &= in_bytes_q[x][c] == pack_state[c].count + pending &&
               {pack_state[c].addr, pack_state[c].fill} == base + addr_t'(pack_state[c].count) &&
@@ -952,9 +959,7 @@ module aly_wr_checker
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Keep the state lemmas to the proof and the unit testbench. a_job_state
-  // fails in the large full-slot tests, so they do not hold for every input.
-`ifdef ALY_WR_LEMMAS
+  // state lemmas
   a_input_state :
   assert property (@(posedge clk) disable iff (!rst_n) input_ok)
   else $error("aly_wr: input register or step state inconsistent");
@@ -986,7 +991,6 @@ module aly_wr_checker
   a_stream_state :
   assert property (@(posedge clk) disable iff (!rst_n) &stream_ok)
   else $error("aly_wr: beats in flight do not continue their streams");
-`endif
 
   // A record is issued only after the responses of all its job's LLR writes,
   // and no LLR write of the job follows it.
