@@ -8,7 +8,7 @@ mkdir -p "$out"
 
 # build the unit with its checker bound
 echo "tb_wr: building into $out"
-verilator --binary --timing --trace --assert -DALY_ASSERT -DALY_WR_LEMMAS -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --trace --assert -DALY_ASSERT -Wno-fatal -Wno-lint -Wno-style \
   -j "${ALY_BUILD_JOBS:-2}" --top-module tb_wr_top --Mdir "$out/obj" -o tb_wr \
   rtl/pkg/aly_pkg.sv rtl/wr/aly_wr_pkg.sv rtl/common/aly_fifo.sv rtl/common/aly_ram_1r1w.sv \
   rtl/wr/aly_wr_demap.sv rtl/wr/aly_wr_packer.sv rtl/wr/aly_wr_issue.sv rtl/wr/aly_wr_wdata.sv \

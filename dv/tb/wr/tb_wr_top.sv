@@ -208,6 +208,23 @@ module tb_wr_top;
       end
     end
     while (jobs_done < JOBS) @(posedge clk);
+
+    // Send the longest stream the interface allows, 1,467,648 bytes in one
+    // codeword. Its byte count passes 2^20, where the checker's job lemma
+    // once failed in the full-slot tests of the top level.
+    start_job(0);
+    cfg_all_job[0].layers = layer_count_t'(LAYERS_MAX);
+    cfg_all_job[0].two_cw = 1'b0;
+    cfg_all_job[0].mod0   = MOD_256QAM;
+    $display("tb_wr: longest stream, %0d symbols of %0d REs", SYMBOLS_MAX, SUBCARRIERS_MAX);
+    for (int symbol = 0; symbol < SYMBOLS_MAX; symbol++) begin
+      for (int k = 0; k < SUBCARRIERS_MAX; k++) begin
+        send(0, 1'b0, k == SUBCARRIERS_MAX - 1);
+      end
+    end
+    send(0, 1'b1, 1'b0);
+    while (jobs_done < JOBS + 1) @(posedge clk);
+
     repeat (20) @(posedge clk);
     $display("tb_wr: PASS, %0d jobs, %0d writes answered", jobs_done, responses);
     $finish;
@@ -215,7 +232,7 @@ module tb_wr_top;
 
   initial begin
     #2000000;
-    $display("tb_wr: FAIL, timed out with %0d of %0d jobs done", jobs_done, JOBS);
+    $display("tb_wr: FAIL, timed out with %0d of %0d jobs done", jobs_done, JOBS + 1);
     $fatal(1);
   end
 
