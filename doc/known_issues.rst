@@ -93,7 +93,7 @@ Weaknesses
    * - unit testbench coverage
      - The unit testbenches of ``aly_qr``, ``aly_kb`` and ``aly_mmse`` run both builds' parameters, and ``aly_idft`` and ``aly_white`` the large build's only, because the small build has neither unit. Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.
    * - bounded write-order proof
-     - ``dv/formal/wr_order``, the write order proof in CI, is bounded: depth 11 for each write and depth 19 for completion, because step 12 of the per-write checks did not finish in 5 minutes. Within depth 19 the completion task checks the done pulse but not the idle unit. An unbounded proof is written in ``dv/formal/wr_stream``. It is meant to prove the checker's own ``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` for two contexts by k-induction, strengthened by the state lemmas ``a_input_state`` to ``a_stream_state`` of ``aly_wr_checker``. It is not closed. Its base case passes at depth 2. Induction at depth 2 failed once, on ``a_ring_state``, because the lemma's beat total was 7 bits wide and wrapped in an unreachable state. After the total was widened, the second run failed after 40 minutes on ``a_response_state``. The same lemma then failed in ``dv/tb/wr/run.sh`` on every seed, which traced the fault to the lemma itself: it took the distance of a write from the end of the checker's queue at 8 bits instead of 5, so a queue that had wrapped gave a wrong issue number. With that fixed (commit eb70727) the lemmas hold in simulation. The third run ended after 360 s, with the load lower, on ``a_stream_order`` itself, because no lemma tied the low address bits of an issued LLR write to zero. That lemma, and one that excludes the unused write kind 3 from the checker's queue, were added in commit 7874bc7. The run on that commit passed its base case at depth 2, and its induction step had not ended after 11 minutes, when it was stopped for lack of time. The lemmas had failed in most top-level tests, because ``a_job_state`` compared the packer with LLR bases that the interface allows to be unaligned (LLR_BASE1 of a one-codeword job). With that lemma fixed they hold in the top-level tests listed in ``verification.rst``, but the first ``.ci/run`` with them in every test (commit a147374) stopped on ``a_job_state`` in the large build's ``perf_target1_k8`` seeds 0 to 3, ``perf_target1_k16``, ``perf_target1_k16_auto`` and ``perf_target2`` seed 0, between cycles 131,951 and 143,462 of a full slot. The cause has not been traced, so the lemmas are read only with ``ALY_WR_LEMMAS`` defined, by the proof and by ``dv/tb/wr/run.sh``. Until it is traced, a lemma may be wrong or may have found an RTL fault that only the full-slot runs reach. A second attempt asserts the lemmas in the harness as immediate assertions, so that induction runs at depth 1, and widens the environment to what the block sends: a context reloaded once it is free, INVALID jobs that send only a marker, and an unaligned LLR_BASE1 of a one-codeword job. With the earlier environment the induction step had not ended after 2,400 s. With the wider one it failed twice, each time in a state that no lemma excluded, and each gap was closed by a new term: an aligned base for every stream that has received bytes (``a_job_state``), and no unwritten byte or open burst in the job-end step of a marker (``a_packer_state``). With both terms the base case passes at depth 1, and the induction step was still undecided when the run was stopped at its limit of 2,400 s. Building the model takes Yosys 1 to 8 minutes of wall-clock time on the loaded machine, and each run took 9 to 40 minutes, so even a closed proof would not meet the 600 s limit of ``make formal``, and the folder keeps its ``OUTSIDE_CI`` file. ``verification.rst`` lists the runs. Longer streams and a full beat buffer are otherwise left to simulation.
+     - ``dv/formal/wr_order``, the write order proof in CI, is bounded: depth 11 for each write and depth 19 for completion, because step 12 of the per-write checks did not finish in 5 minutes. Within depth 19 the completion task checks the done pulse but not the idle unit. An unbounded proof is written in ``dv/formal/wr_stream``. It is meant to prove the checker's own ``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` for two contexts by k-induction, strengthened by the state lemmas ``a_input_state`` to ``a_stream_state`` of ``aly_wr_checker``. It is not closed. Its base case passes at depth 2. Induction at depth 2 failed once, on ``a_ring_state``, because the lemma's beat total was 7 bits wide and wrapped in an unreachable state. After the total was widened, the second run failed after 40 minutes on ``a_response_state``. The same lemma then failed in ``dv/tb/wr/run.sh`` on every seed, which traced the fault to the lemma itself: it took the distance of a write from the end of the checker's queue at 8 bits instead of 5, so a queue that had wrapped gave a wrong issue number. With that fixed (commit eb70727) the lemmas hold in simulation. The third run ended after 360 s, with the load lower, on ``a_stream_order`` itself, because no lemma tied the low address bits of an issued LLR write to zero. That lemma, and one that excludes the unused write kind 3 from the checker's queue, were added in commit 7874bc7. The run on that commit passed its base case at depth 2, and its induction step had not ended after 11 minutes, when it was stopped for lack of time. The lemmas had failed in most top-level tests, because ``a_job_state`` compared the packer with LLR bases that the interface allows to be unaligned (LLR_BASE1 of a one-codeword job). With that lemma fixed they hold in the top-level tests listed in ``verification.rst``, but the first ``.ci/run`` with them in every test (commit a147374) stopped on ``a_job_state`` in the large build's ``perf_target1_k8`` seeds 0 to 3, ``perf_target1_k16``, ``perf_target1_k16_auto`` and ``perf_target2`` seed 0, between cycles 131,951 and 143,462 of a full slot. The lemma was wrong. One of its terms required bit 20 of every byte count to be clear, a bound from the proof's environment, while a legal stream holds up to 1,467,648 bytes and the full-slot job's count passes 2^20 at its 32,768th RE. Since commit 42978bf the term bounds each count by 1,467,648 bytes, every simulation checks the lemmas, and the seven runs pass with them (``verification.rst``). The proof has not been run with the changed term. A second attempt asserts the lemmas in the harness as immediate assertions, so that induction runs at depth 1, and widens the environment to what the block sends: a context reloaded once it is free, INVALID jobs that send only a marker, and an unaligned LLR_BASE1 of a one-codeword job. With the earlier environment the induction step had not ended after 2,400 s. With the wider one it failed twice, each time in a state that no lemma excluded, and each gap was closed by a new term: an aligned base for every stream that has received bytes (``a_job_state``), and no unwritten byte or open burst in the job-end step of a marker (``a_packer_state``). With both terms the base case passes at depth 1, and the induction step was still undecided when the run was stopped at its limit of 2,400 s. Building the model takes Yosys 1 to 8 minutes of wall-clock time on the loaded machine, and each run took 9 to 40 minutes, so even a closed proof would not meet the 600 s limit of ``make formal``, and the folder keeps its ``OUTSIDE_CI`` file. ``verification.rst`` lists the runs. Longer streams and a full beat buffer are otherwise left to simulation.
    * - record-after-response proof outside CI
      - ``dv/formal/wr_record`` proves by k-induction on ``aly_wr_issue`` that a record is issued only when none of its job's LLR writes waits for a response and that no LLR write of the job follows it (``a_record_after_b`` and ``a_record_last`` in ``aly_wr_checker``). The proof passes with bitwuzla in 1,440 s of wall-clock time on the loaded machine, over the 600 s limit, so it runs outside CI. It covers the issue stage alone, with the burst FIFOs and the job-end FIFO replaced by an environment that offers a job end only with its own job-end entry, and it follows two contexts.
    * - K-best level proof at one small size

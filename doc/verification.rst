@@ -4450,10 +4450,8 @@ lemmas (``a_input_state`` to ``a_stream_state``, listed in
 ``units/aly_wr.rst``). The harness asserts the lemmas and the three stream
 rules again as immediate assertions, because the checker's concurrent
 assertions sample one clock edge later, and induction at depth 1 would
-then not assume them in the step before the one it checks. The lemmas are
-read only with ``ALY_WR_LEMMAS`` defined, which the proof and
-``dv/tb/wr/run.sh`` define, and the top-level builds leave them out
-(below).
+then not assume them in the step before the one it checks. Every
+simulation that binds the checker checks the lemmas as well (below).
 
 The lemmas were once read only with ``ALY_FORMAL`` defined, because most
 top-level tests of both builds stopped on them. The first failure of
@@ -4494,8 +4492,63 @@ then ran every test of ``make test`` with the lemmas of ca82b40 in force.
 It stopped on ``a_job_state`` in the large build's ``perf_target1_k8``
 seeds 0 to 3, ``perf_target1_k16``, ``perf_target1_k16_auto`` and
 ``perf_target2`` seed 0, between cycles 131,951 and 143,462, late in a
-full slot of 4-layer jobs. The cause has not been traced, so the lemmas
-are read again only with ``ALY_WR_LEMMAS`` defined.
+full slot of 4-layer jobs. The lemmas were then read only with
+``ALY_WR_LEMMAS`` defined, until the failure was traced.
+
+The fault was in the lemma, not in the RTL. A large testbench
+built from commit db9bba7 with ``ALY_WR_LEMMAS`` defined stopped on
+``a_job_state`` in ``perf_target1_k8`` seed 0 at cycle 132,224, as in CI.
+The job of that test is one codeword of 4 layers at 256-QAM over 273 PRB
+and 12 symbols, 1,257,984 bytes. Besides its other terms, ``a_job_state``
+required bit 20 of every byte count to be clear. That bound belongs to the
+proof's environment (streams shorter than 2^20 bytes), but the interface
+allows a stream of SYMBOLS · M · L · Qm bytes, up to 1,467,648 in one
+codeword, and the unit's byte counts are 21 bits wide to hold it. A
+4-layer 256-QAM RE adds 32 bytes, so the count of the full-slot job sets
+bit 20 at its 32,768th RE, in its 11th symbol, late in the slot as in the
+seven runs. The corrected lemma (below) differs from it in that term
+alone, and with it the same run passes that cycle and the rest of the
+slot, so no other term failed there.
+
+Since commit 42978bf the term bounds each byte count by 1,467,648 instead.
+That still keeps every count from wrapping, and the proof's environment
+implies it. The ``ALY_WR_LEMMAS`` fence is removed, so every simulation
+that binds the checker checks the lemmas, and the define that
+``wr_stream.sby`` passes has no effect. The proof was not run again with
+the changed term. ``dv/tb/wr/run.sh`` now ends each run with the longest
+stream the interface allows (below). With the checker of db9bba7 that run
+stopped on ``a_job_state`` on seeds 1, 2 and 3, at 136,869, 138,675 and
+139,195 ns, in the first cycle with the count at 1,048,576. A copy of that
+checker that printed the lemma's inputs showed every other term holding
+there: 1,048,544 bytes packed, 32 held in the input register and 1,047,808
+written, each equal to the packer's count and address.
+
+The runs below were made with the lemmas in force on commit 42978bf.
+Both testbenches were built by ``dv/tb/top/build.sh`` with the C++
+compiled at ``-O1`` instead of ``-O2``, and each run was started by
+``dv/tb/top/run_tests.sh <build> --run <test> <seed>``. No ``aly_wr``
+assertion fired after reset in any of them. ``make lint`` and ``make elab``
+pass on commit 306d59e, and Yosys still reads the checker with the files
+and defines of ``wr_stream.sby``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - tests and seeds
+     - result
+   * - large
+     - ``perf_target1_k8`` 0 to 3, ``perf_target1_k16`` 0, ``perf_target1_k16_auto`` 0, ``perf_target2`` 0
+     - all 7 pass, target 1 met in 158,036 to 160,070 cycles, target 2 with a worst symbol of 364 cycles
+   * - large
+     - the first listed seed of each of the other 73 large-build tests in ``dv/tb/top/tests.txt``, and ``perf_target2`` 1
+     - 73 pass. ``dfts_mixed_traffic`` 0 fails on its missed target 2, as listed in ``dv/known_failures.txt``
+   * - large
+     - ``job_mixed_random`` 2 and 3, ``job_random`` 2 and 3, ``job_field_corners`` 2, ``job_two_codewords`` 2, ``job_abort_busy`` 2, ``job_abort_dfts`` 2, ``job_write_error`` 2, ``job_error_mix`` 2, ``dfts_lte_two_codewords`` 2, ``job_reset_traffic`` 2, ``job_back_to_back`` 2, ``job_dfts`` 2
+     - all 14 pass
+   * - small
+     - every run of ``dv/tb/top/run_tests.sh small`` (``make test``)
+     - all 127 pass
 
 The environment is assumed to behave as follows:
 
@@ -4508,7 +4561,8 @@ The environment is assumed to behave as follows:
   1 or 2 layers, and with TWO_CW 2 layers and LLR_BASE1 aligned), and any
   other job sends only its marker, as an INVALID job does, so LLR_BASE1 of
   a one-codeword job can be unaligned;
-* no stream reaches 2^20 bytes, so that no byte count wraps;
+* no stream reaches 2^20 bytes, fewer than the 1,467,648 that the
+  interface allows;
 * the memory answers only writes whose last data beat it has taken, and
   drives AWREADY, WREADY, BVALID, BRESP and ``gate_open`` freely otherwise;
 * reset is applied once, in the first cycle.
@@ -4548,7 +4602,9 @@ name (1 and 2 by default). Each run sends 400 jobs in two contexts, whose
 symbols interleave at symbol ends, with 1 to 4 layers, one or two
 codewords, every modulation, some jobs ended early, about one marker in
 eight with status ABORTED, random AWREADY and WREADY, and a SLVERR on about
-one response in 50. A run
+one response in 50. It then sends one job with the longest stream the
+interface allows, 14 symbols of 3,276 REs at 4 layers and 256-QAM in one
+codeword (1,467,648 bytes). A run
 passes when every job's done pulse has come and no assertion has fired.
 The test is not part of ``make test``.
 
@@ -4567,6 +4623,12 @@ The test is not part of ``make test``.
    * - ``dv/tb/wr/run.sh 1 2 3``
      - ca82b40, lemmas checked
      - all three seeds pass, with the same counts
+   * - ``dv/tb/wr/run.sh 1 2 3`` with the longest stream added
+     - testbench of 306d59e, checker of db9bba7
+     - every seed stopped on ``a_job_state`` in the longest stream, at 136,869, 138,675 and 139,195 ns
+   * - ``dv/tb/wr/run.sh 1 2 3``
+     - 306d59e
+     - all three seeds pass, 401 jobs each, with 4,378, 4,409 and 4,440 writes answered
 
 Records after responses
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -4930,8 +4992,9 @@ of two synthesis runs, a netlist check, a boundary check and layout and
 proof runs) shared the machine: 1,669 s for ``make test`` (465 jobs) with
 457 s of lint and elaboration beside it, 2 s for coverage, 170 s for the
 proofs and 1,219 s for the 30 mutants. It failed, on the ``aly_wr`` state
-lemmas in seven large-build runs and on the format of one checker file,
-both corrected in commit 39e4739 (``known_issues.rst``). On that commit
+lemmas in seven large-build runs and on the format of one checker file.
+Commit 39e4739 corrected the format and set the lemmas aside, and commit
+42978bf corrected the lemma (Write order without bound). On 39e4739
 the seven runs (``perf_target1_k8`` seeds 0 to 3, ``perf_target1_k16``,
 ``perf_target1_k16_auto`` and ``perf_target2`` seed 0) were run again in a
 large testbench built by ``dv/tb/top/build.sh large`` and passed, with the

@@ -428,9 +428,10 @@ These lemmas are single expressions, because Yosys reads only that form.
 compares addresses, because LLR_BASE1 of a one-codeword job and the bases
 of an INVALID job need not be aligned. No byte is written to such a
 stream, but the packer still loads its beat address. The lemma also
-states that a stream which has received bytes has an aligned base.
-The other assertions of the checker are left out of the proof with
-``ALY_FORMAL``. The lemmas are read only with ``ALY_WR_LEMMAS`` defined,
-which the proof and the unit testbench ``dv/tb/wr/run.sh`` define, because
-``a_job_state`` fails in the large build's full-slot tests
-(``known_issues.rst``).
+states that a stream which has received bytes has an aligned base, and
+that no stream holds more than 1,467,648 bytes, the largest one the
+interface allows (14 symbols of 3,276 subcarriers, 4 layers at 256-QAM).
+The bound keeps the 21-bit byte counts from wrapping. Note that it is not
+2^20, because a legal full-slot job passes 2^20 bytes. The other
+assertions of the checker are left out of the proof with ``ALY_FORMAL``.
+Every simulation that binds the checker checks the lemmas.
