@@ -4517,8 +4517,8 @@ slot, so no other term failed there.
 Since commit 42978bf the term bounds each byte count by 1,467,648 instead.
 That still keeps every count from wrapping, and the proof's environment
 implies it. The ``ALY_WR_LEMMAS`` fence is removed, so every simulation
-that binds the checker checks the lemmas, and the define that
-``wr_stream.sby`` passes has no effect. The proof was not run again with
+that binds the checker checks the lemmas, and ``wr_stream.sby`` no
+longer passes the define. The proof was not run again with
 the changed term. ``dv/tb/wr/run.sh`` now ends each run with the longest
 stream the interface allows (below). With the checker of db9bba7 that run
 stopped on ``a_job_state`` on seeds 1, 2 and 3, at 136,869, 138,675 and

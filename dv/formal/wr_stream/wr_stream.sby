@@ -14,7 +14,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D ALY_FORMAL -D ALY_WR_LEMMAS --top aly_wr_stream_formal aly_pkg.sv aly_wr_pkg.sv aly_fifo.sv aly_ram_1r1w.sv aly_wr_demap.sv aly_wr_packer.sv aly_wr_issue.sv aly_wr_wdata.sv aly_wr.sv aly_wr_checker.sv aly_wr_bind.sv aly_wr_stream_formal.sv
+read_slang -D ALY_FORMAL --top aly_wr_stream_formal aly_pkg.sv aly_wr_pkg.sv aly_fifo.sv aly_ram_1r1w.sv aly_wr_demap.sv aly_wr_packer.sv aly_wr_issue.sv aly_wr_wdata.sv aly_wr.sv aly_wr_checker.sv aly_wr_bind.sv aly_wr_stream_formal.sv
 # Skip the checks of prep, which take a minute on the unoptimized netlist.
 hierarchy -top aly_wr_stream_formal
 proc
