@@ -121,11 +121,14 @@ alone. Abort is the way to stop traffic without a reset.
 Register map
 ------------
 
-Every register is 32 bits wide and word aligned. Writes must strobe all four
-bytes. A write with any other strobe pattern changes nothing and is answered
-with SLVERR. Accesses to unmapped addresses are answered with SLVERR, and
-reads of them return zero. A write to a read-only register is answered with
-OKAY and changes nothing. Bits not listed read as zero and ignore writes.
+Every register is 32 bits wide and word aligned. Address bits [1:0] and
+both PROT inputs are ignored. Writes must strobe all four bytes. A write
+with any other strobe pattern changes nothing and is answered with SLVERR,
+whatever its address. Accesses to unmapped addresses are answered with
+SLVERR, and reads of them return zero. A fully strobed write to a read-only
+register is answered with OKAY and changes nothing. Bits not listed read as
+zero and ignore writes. A register write takes effect on the rising edge on
+which its BVALID rises.
 
 .. list-table::
    :header-rows: 1
@@ -179,12 +182,12 @@ OKAY and changes nothing. Bits not listed read as zero and ignore writes.
      - COMP_WR
      - RO
      - 0
-     - [6:0] completion records written and acknowledged
+     - [6:0] completion records written and acknowledged, modulo 128
    * - 0x030
      - COMP_RD
      - RW
      - 0
-     - [6:0] completion records consumed by software
+     - [6:0] completion records consumed by software, modulo 128
    * - 0x034
      - INPUT_CREDIT
      - RW
@@ -474,7 +477,7 @@ Each codeword's LLRs form one contiguous byte stream from LLR_BASEc. The
 order is symbol, then subcarrier, then the codeword's layers in increasing
 order, then bit b0 to b(Qm−1) of each layer, in the bit order of the QAM
 mapping of 3GPP TS 38.211 Section 5.1. Each byte is a two's complement LLR
-in [−127, 127], positive where bit 0 is more likely.
+in [−127, 127], positive where the bit is more likely to be 0.
 
 With one codeword, every layer belongs to it. With two codewords the layers
 split as in 3GPP TS 36.211 Section 6.3.3.2: codeword 0 takes the first
@@ -520,7 +523,7 @@ written since reset, which is also the job's sequence number.
      - LLR bytes written for codeword 0
    * - 3
      - [31:0]
-     - LLR bytes written for codeword 1
+     - LLR bytes written for codeword 1, zero when TWO_CW is clear
    * - 4
      - [5:0]
      - ring slot the descriptor was taken from
@@ -531,6 +534,7 @@ written since reset, which is also the job's sequence number.
      - all
      - zero
 
+An INVALID job writes no LLR bytes, so both of its byte counts are zero.
 When several conditions hold, STATUS reports the most severe, in the order
 ABORTED, INVALID, WRITE_ERROR, READ_ERROR, and FLAGS reports all of them,
 except that an aborted job does not report a read error in FLAGS[8].
@@ -539,8 +543,9 @@ A record is written only after the B responses of all the job's LLR writes,
 and COMP_WR advances and DONE is set only after the record's own B response.
 When you have read records, write COMP_RD with the count consumed. A COMP_RD
 write is accepted only if it does not move the index backward or past
-COMP_WR. A write of the current value is accepted and changes nothing. Any
-other write changes nothing and sets COMP_ERROR.
+COMP_WR, that is, if (new − old) mod 128 ≤ (COMP_WR − old) mod 128, where
+old is the current COMP_RD. A write of the current value is accepted and
+changes nothing. Any other write changes nothing and sets COMP_ERROR.
 
 A job starts, or is rejected as INVALID, only while (JOB_SEQ − COMP_RD) mod
 128 is below 64. That count includes jobs started whose records are not yet
@@ -567,12 +572,17 @@ same cycle sets the credit to the written value.
 Noise floor
 -----------
 
+NOISE_FLOOR holds a noise variance of mantissa · 2^exponent, in the power
+units of the symbol headers. For every symbol the block uses the larger of
+the header's noise variance and the floor, so a zero or tiny variance in a
+header is replaced by the floor (``numerics.rst``, Input normalization,
+gives the exact rule).
+
 Samples are scaled by 1/σ into an 18-bit format with 9 fraction bits, so a
 normalized sample saturates at 256 times the noise standard deviation. At
 high SNR the sum of several layers then clips and detection degrades. Set
 NOISE_FLOOR to about 10^−3 of the mean received power per antenna, which
-caps the SNR that the detector sees at 30 dB. A zero or tiny noise variance
-in a header is then replaced by the floor.
+caps the SNR that the detector sees at 30 dB.
 
 Completion and interrupts
 -------------------------
@@ -747,7 +757,7 @@ so LLR writes of other jobs can be issued before it.
 Power management
 ----------------
 
-Every unit except the register block runs on its own gated clock. A gate
+Every unit named in PM_STATUS[9:0] runs on its own gated clock. A gate
 opens when work arrives for its unit and closes after PM_IDLE cycles in
 which the unit held nothing, provided GATE_EN is set. A PM_IDLE of 0
 behaves as 1. PM_STATUS[9:0] shows the registered open state of every
