@@ -12,6 +12,8 @@ Aylsham-LSD
    units/aly_rd
    units/aly_qr
    units/aly_mmse
+   units/aly_idft
+   units/aly_white
    units/aly_lin
    units/aly_kb
    units/aly_llr

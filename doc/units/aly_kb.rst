@@ -162,7 +162,7 @@ above p. Its residual at level ℓ has 12 fraction bits:
 The child with PAM value a has the residual e(a) = b − S_pp · a and the
 distance increment
 
-  Δ(e) = 2^24 − 1 if |e| ≥ 2^21, else min(rnd_18(e²), 2^24 − 1)
+  Δ(e) = 2^24 − 1 if \|e\| ≥ 2^21, else min(rnd_18(e²), 2^24 − 1)
 
 so that Δ has the 6 fraction bits of ``dist_t``. A child of a parent with
 distance d has the distance min(d + Δ(e(a)), 2^24 − 1).
@@ -171,7 +171,7 @@ Child order
 ~~~~~~~~~~~
 
 The P children of a parent (P from the position's modulation) are ranked by
-|e(a)|, ties going to the smaller a. Because S_pp > 0 the engine needs no
+\|e(a)\|, ties going to the smaller a. Because S_pp > 0 the engine needs no
 division for this. It finds the nearest point by comparing b with the
 midpoints between neighbouring points,
 
@@ -182,7 +182,7 @@ beyond the outermost point takes the edge point. It then enumerates the rest
 in zigzag order, starting on the side of a* + 2 if e(a*) > 0 and on the
 side of a* − 2 otherwise, alternating sides and continuing on one side once
 the other reaches the constellation edge. This order is exactly the ranking
-by |e| above. ``r_diag_inv`` is not used.
+by \|e\| above. ``r_diag_inv`` is not used.
 
 Survivors
 ~~~~~~~~~
