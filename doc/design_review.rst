@@ -146,13 +146,13 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - medium
      - The rule counts every DFT-spread job started before, reading or not, until its eq marker leaves aly_mmse, which is what aly_mix_lead records from the job start. Its checker asserts the rule against its own record of start order (``a_a_clear``).
      - ``a_a_clear`` in every large-build simulation; dfts_mixed_traffic and the random mixed-traffic tests
-   * - R24
-     - The load table of Mixed traffic counted ``aly_qr`` and the read port at G = 2 only. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
-     - high
-     - None. Both cases are beyond the block and are listed in ``known_issues.rst``.
-     - dfts_mixed_traffic seeds 0, 2 and 3
    * - R23
      - The interface advised one job per symbol to get a symbol's record early, but a one-symbol CP-OFDM job behind a one-symbol DFT-spread job still holds its record until the DFT-spread record is issued.
      - low
      - The advice is removed. ``interface.rst`` states that a record waits at most until every older job's record has been issued.
      - ``a_record_order`` in every simulation, and the record order checks of the top-level tests
+   * - R24
+     - The load table of Mixed traffic counted ``aly_qr`` and the read port at G = 2 only. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
+     - high
+     - None. Both cases are beyond the block. ``microarchitecture.rst`` (Mixed traffic) gives both loads, and ``known_issues.rst`` lists them.
+     - dfts_mixed_traffic seeds 0, 2 and 3

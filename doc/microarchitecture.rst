@@ -354,7 +354,15 @@ arrives. ``aly_qr`` sets the CP-OFDM rate, max(2G + 1, 6) cycles per group
      - grows by about 1,175 cycles every symbol
 
 The last case is beyond the rate of ``aly_qr`` and also beyond the read
-port (about 1.12 beats per cycle), so target 2 is not met for it. It is
+port (about 1.12 beats per cycle), so target 2 is not met for it. The
+table counts ``aly_qr`` alone. ``aly_mmse`` takes one RE item every two
+cycles in either mode, so NR 1 × 3,240 beside the full-band carrier needs
+0.275 + 0.272 = 0.548 items per cycle, 110% of its rate, at any G. LTE-A
+4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894
+beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait
+states, so the backlog that a DFT-spread segment leaves at the reader is
+never worked off, whatever the table gives for ``aly_qr`` (design-review
+finding R24). These cases are
 listed in ``known_issues.rst``, as is the DFT-spread wait of one CP-OFDM
 symbol, which can take an LTE-A symbol to about 8,800 + 11,893 cycles,
 past the 20,000 cycles that target 2 gives the DFT-spread mode alone.
@@ -533,14 +541,16 @@ floor, the AR and R channels of ``m_axi``, and the streams ``rd_chan``
 
 aly_qr: ``cfg_all_job``, inputs ``rd_qr_chan`` and ``rd_qr_re``, output
 ``qr_disp`` (``rot_item_t``). Parameters ``NUM_LAYERS`` and
-``NUM_ANTENNAS``.
+``NUM_ANTENNAS``. In the large build both inputs come from the merges.
 
 aly_mmse: ``cfg_all_job``, inputs ``rd_mmse_chan`` and ``rd_mmse_re``,
-output ``mmse_lin`` (``eq_item_t``). Parameters ``NUM_LAYERS`` and
-``NUM_ANTENNAS``.
+outputs ``mmse_lin`` and ``mmse_idft`` (``eq_item_t``) and ``mmse_white``
+(``ginv_item_t``). Parameters ``NUM_LAYERS``, ``NUM_ANTENNAS`` and
+``DFTS_EN``.
 
 aly_lin: ``cfg_all_job``, input ``mmse_lin``, output ``lin_disp``
-(``lin_item_t``). Parameter ``NUM_LAYERS``.
+(``lin_item_t``). Parameter ``NUM_LAYERS``. In the large build the input
+comes from the merge.
 
 aly_idft: ``cfg_all_job``, input ``mmse_idft`` (``eq_item_t``), output
 ``idft_white`` (``idft_item_t``). Parameter ``NUM_LAYERS``.

@@ -1,8 +1,8 @@
 Numerical specification
 =======================
 
-This document defines the fixed-point arithmetic of the CP-OFDM detection
-chain, from the words read from memory to the LLR bytes written back, so
+This document defines the fixed-point arithmetic of the detection chain
+of both modes, from the words read from memory to the LLR bytes written back, so
 that a reference model can reproduce every LLR bit for bit. The same
 equations with every rounding and saturation removed define the
 double-precision model. Arithmetic private to one unit is given in that
@@ -304,7 +304,7 @@ Scaling y, H and σ together then leaves every LLR unchanged in both modes.
 Inverse DFT
 ~~~~~~~~~~~
 
-For a symbol of M subcarriers (M = 12 · NUM_PRB), ``aly_idft`` computes
+For a symbol of M subcarriers (M = 12 · PRB), ``aly_idft`` computes
 for every layer l of the job the unnormalized inverse transform
 
   Z_t,l = Σ over k of x̂_k,l · e^(+j2πkt/M),   t = 0 … M − 1,

@@ -748,4 +748,4 @@ Also left out are the seed distance, which the unit tests compare with the
 model, the dispatcher's mapping of the lin item's seed into tree order, and
 progress, because every property here is a safety property. Each proof was
 shown to fail on a copy of its stage with one line broken. ``make formal``
-runs the three folders with the other proofs.
+runs the four folders with the other proofs.

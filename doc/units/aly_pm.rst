@@ -145,8 +145,9 @@ open in both cases.
 The clock of a closed gate has no edges. The unit must AND each of its input
 readies with ``gate_open``, so no handshake completes on an edge that the
 unit does not see. With ``test_en`` high every gated clock runs, but
-``unit_gate_open`` still follows the rules above, so the handshakes are the
-same as in mission mode.
+``unit_gate_open`` still follows the rules above, so every handshake still
+waits for an open gate. The ports do not always follow the same cycles as
+in mission mode (``known_issues.rst``, ports with ``test_en`` high).
 
 Load count
 ----------

@@ -510,7 +510,7 @@ Every test except ``qr_gate`` holds ``gate_open`` high. Every test except
 back each input on 20% to 40% of cycles and the output
 on 20% to 50%. A DFT-spread job sets a random ``gran`` field, which the
 unit must ignore. The checker counts the REs of every released group and
-asserts that it is G for a CP-OFDM job and 12 · NUM_PRB for a DFT-spread
+asserts that it is G for a CP-OFDM job and 12 · PRB for a DFT-spread
 job, and that ``symbol_last`` is on the last sample and no other.
 
 .. list-table::

@@ -434,4 +434,3 @@ interface allows (14 symbols of 3,276 subcarriers, 4 layers at 256-QAM).
 The bound keeps the 21-bit byte counts from wrapping. Note that it is not
 2^20, because a legal full-slot job passes 2^20 bytes. The other
 assertions of the checker are left out of the proof with ``ALY_FORMAL``.
-Every simulation that binds the checker checks the lemmas.
