@@ -1986,7 +1986,9 @@ engine, and 13.7% and 10.7% from the small one. The top-level tests of
 ``make test`` ran on this RTL in the ``.ci/run`` of commit a147374, where
 every run matched the model except the listed known failures and seven
 runs that stopped on an ``aly_wr`` checker lemma. Those seven passed on
-commit 39e4739 (``verification.rst``, Run times).
+commit 39e4739 with the lemmas set aside, and on commit 42978bf with the
+corrected lemma in force (``verification.rst``, Write order without
+bound).
 
 Open issues
 ~~~~~~~~~~~
@@ -2014,8 +2016,9 @@ The following items are open:
        structure, so the unit is synthesized at full size, with each step
        kept as its own module.
    * - ``aly_kb`` in the boundary check
-     - One engine netlist stands for both engines, and no engine netlist of
-       either build was available for the check (see Boundary check).
+     - One engine netlist stands for both engines, because ``ENGINE``
+       reaches no logic. The check used the engine netlists of d1f54d0
+       (see Boundary check).
 
 Place and route
 ---------------

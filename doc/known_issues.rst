@@ -4,7 +4,7 @@ Known issues
 This list holds every feature not yet built, every missed or unmeasured
 target and every test that fails, each with its reason. Tests listed here
 stay in the suite. ``dv/known_failures.txt`` names the failing test runs
-that ``make test`` ``make coverage`` and ``make mutants`` report as known failures instead
+that ``make test``, ``make coverage`` and ``make mutants`` report as known failures instead
 of failing.
 
 Features not built
@@ -105,11 +105,11 @@ Weaknesses
    * - line counts of combinational blocks
      - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
-     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. ``rule_re_read_order`` checks at every AR beat that RE reads and credit keep job order behind a paced job that waits for credit. It does not check the header and channel reads of later jobs, because ``interface.rst`` allows them to run ahead without requiring it, and its table of jobs in flight gives job order for these reads while its text lets the header of an unpaced job pass a paced job that waits at a symbol end. The test counts them instead. In the runs of both builds they ran ahead during a hold only while the held job was inside its last symbol, and never came after a later job's. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job.
+     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. ``rule_re_read_order`` checks at every AR beat that RE reads and credit keep job order behind a paced job that waits for credit. It does not check the header and channel reads of later jobs, because ``interface.rst`` allows them to run ahead without requiring it. The test counts them instead. In the runs of both builds they ran ahead during a hold only while the held job was inside its last symbol, and never came after a later job's. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job.
    * - timing of the rule tests
      - ``rule_comp_rd_start`` cannot see the start check itself. It takes the start after an ENABLE write as the reference and fails only if a COMP_RD write starts the job sooner, or within 1 cycle of the write. ``rule_channel_priority`` allows a channel request 16 cycles after the header beat arrives, a figure chosen by the test, not the specification. In ``rule_irq_set_wins`` a W1C cannot reach the cycle in which a refused register write sets RING_ERROR or COMP_ERROR, because the register port answers one write before it takes the next. The closest W1C comes 3 cycles after the set, so the set-wins rule of these two bits is not exercised.
    * - ports with ``test_en`` high
-     - The ports do not follow the same cycles as with ``test_en`` low. In ``rule_test_en`` the two runs of one seed first differ 586 and 1,875 cycles after reset on the large build and 457 and 589 on the small build (seeds 1 and 2), each time at the AW of a write burst, which comes two cycles earlier with ``test_en`` high in both large runs, two cycles later in small seed 1 and one cycle earlier in small seed 2. With ``test_en`` high an idle ``m_axi_bready`` can also differ. ``units/aly_pm.rst`` states that the handshakes are the same as in mission mode. ``interface.rst`` promises no cycle timing for ``test_en``, so the test reports the difference and does not fail on it.
+     - The ports do not follow the same cycles as with ``test_en`` low. In ``rule_test_en`` the two runs of one seed first differ 586 and 1,875 cycles after reset on the large build and 457 and 589 on the small build (seeds 1 and 2), each time at the AW of a write burst, which comes two cycles earlier with ``test_en`` high in both large runs, two cycles later in small seed 1 and one cycle earlier in small seed 2. With ``test_en`` high an idle ``m_axi_bready`` can also differ. ``units/aly_pm.rst`` states that every handshake still waits for an open gate. ``interface.rst`` promises no cycle timing for ``test_en``, so the test reports the difference and does not fail on it.
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. With a load average near 19, ``kb_level`` also reached the limit, against 69 s in the ``.ci/run`` of a147374. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time
@@ -133,7 +133,7 @@ Weaknesses
    * - router memory of aly_cfg
      - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen. It was not run on ``b686570``, for lack of time.
    * - area waste not removed in aly_qr and aly_mmse
-     - The area account (``implementation.rst``, Area account) found waste in the K-best level stages, and three changes in the RTL since commit d1f54d0 take 16.4% of the cells from the large engine (1,354,657 to 1,132,327) and 13.7% from the small one, with bit-exact lists and unchanged rate. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule of ``aly_qr`` and ``aly_mmse`` are missing, because the large ``aly_mmse`` has never finished synthesis and the large ``aly_qr`` netlist of e8ae259 was not kept.
+     - The area account (``implementation.rst``, Area account) found waste in the K-best level stages, and three changes in the RTL, in place since commit d1f54d0, take 16.4% of the cells from the large engine (1,354,657 to 1,132,327) and 13.7% from the small one, with bit-exact lists and unchanged rate. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule of ``aly_qr`` and ``aly_mmse`` are missing, because the large ``aly_mmse`` has never finished synthesis and the large ``aly_qr`` netlist of e8ae259 was not kept.
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
    * - abort outcome of each job

@@ -1865,7 +1865,7 @@ These tests check the gates, the load rule and the quiesce of the Power
 management section of ``interface.rst`` and of ``units/aly_pm.rst`` from the
 register port, and every job they run against the model byte for byte.
 ``present`` below is the set of PM_STATUS[9:0] bits of the units that the
-build has (0xFF for the large build, 0xDF for the small one).
+build has (0x3FF for the large build, 0xDF for the small one).
 
 .. list-table::
    :header-rows: 1
