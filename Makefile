@@ -28,7 +28,11 @@ lint-format:
 	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
 	@failed=""; \
 	for file in $(FORMAT_FILES); do \
-	  verible-verilog-format --verify $$file || failed="$$failed $$file"; \
+	  message=$$(verible-verilog-format --verify $$file 2>&1 > /dev/null); status=$$?; \
+	  if [ $$status -ne 0 ] || printf '%s\n' "$$message" | grep -q "failed to converge"; then \
+	    printf '%s\n' "$$message" | head -5; \
+	    failed="$$failed $$file"; \
+	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then \
 	  echo "lint: not in Verible format:$$failed"; \

@@ -15,97 +15,97 @@ module aly_wr_checker
     localparam int unsigned ORDER_PTR_W   = $clog2(WRITES_MAX),
     localparam int unsigned ORDER_LEVEL_W = $clog2(WRITES_MAX + 1)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         gate_open,
-    input job_t        [   NUM_CTX-1:0] cfg_all_job,
-    input logic                         llr_wr_valid,
-    input logic                         llr_wr_ready,
-    input llr_item_t                    llr_wr_item,
-    input logic        [  AXI_ID_W-1:0] m_axi_awid,
-    input addr_t                        m_axi_awaddr,
-    input logic        [ AXI_LEN_W-1:0] m_axi_awlen,
-    input logic        [           2:0] m_axi_awsize,
-    input logic        [           1:0] m_axi_awburst,
-    input logic                         m_axi_awlock,
-    input logic        [           3:0] m_axi_awcache,
-    input logic        [           2:0] m_axi_awprot,
-    input logic        [           3:0] m_axi_awqos,
-    input logic                         m_axi_awvalid,
-    input logic                         m_axi_awready,
-    input logic        [AXI_DATA_W-1:0] m_axi_wdata,
-    input logic        [AXI_STRB_W-1:0] m_axi_wstrb,
-    input logic                         m_axi_wlast,
-    input logic                         m_axi_wvalid,
-    input logic                         m_axi_wready,
-    input logic                         m_axi_bvalid,
-    input logic                         m_axi_bready,
-    input logic                         wr_cfg_done_valid,
-    input ctx_t                         done_ctx,
-    input write_kind_e                  order_kind,
-    input ctx_t                         order_ctx,
-    input logic                         record_go,
-    input ctx_t                         record_ctx,
-    input logic        [RING_IDX_W-1:0] record_slot,
-    input logic                         order_push,
-    input logic                         order_ready,
-    input logic                         switch_step,
-    input logic                         pack_live,
-    input logic        [           1:0] pack_open,
-    input logic        [           1:0] pack_unwritten,
-    input logic                         step,
-    input ctx_t                         pack_ctx,
-    input logic                         job_end,
-    input logic                         demap_valid,
-    input logic                         demap_marker,
-    input logic                         demap_symbol_last,
-    input ctx_t                         demap_ctx,
-    input logic        [           1:0][CW_COUNT_W-1:0] demap_count,
-    input cw_state_t   [   NUM_CTX-1:0][1:0] table_state,
-    input logic        [   NUM_CTX-1:0] table_open,
-    input cw_state_t   [           1:0] pack_state,
-    input logic        [           1:0][BEAT_OFFSET_W-1:0] pack_mark,
-    input logic        [           1:0][OPEN_W-1:0] open_count,
-    input beat_addr_t  [           1:0] open_addr,
-    input logic        [           1:0] beat_write,
-    input logic        [           1:0][BEAT_OFFSET_W-1:0] beat_first,
-    input logic        [           1:0][BEAT_OFFSET_W-1:0] beat_last,
-    input logic        [           1:0][BEAT_PTR_W-1:0] ring_write,
-    input logic        [           1:0][BEAT_PTR_W-1:0] ring_read,
-    input logic        [           1:0][BEAT_LEVEL_W-1:0] ring_level,
+    input logic clk,
+    input logic rst_n,
+    input logic gate_open,
+    input job_t [NUM_CTX-1:0] cfg_all_job,
+    input logic llr_wr_valid,
+    input logic llr_wr_ready,
+    input llr_item_t llr_wr_item,
+    input logic [AXI_ID_W-1:0] m_axi_awid,
+    input addr_t m_axi_awaddr,
+    input logic [AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic m_axi_awlock,
+    input logic [3:0] m_axi_awcache,
+    input logic [2:0] m_axi_awprot,
+    input logic [3:0] m_axi_awqos,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic wr_cfg_done_valid,
+    input ctx_t done_ctx,
+    input write_kind_e order_kind,
+    input ctx_t order_ctx,
+    input logic record_go,
+    input ctx_t record_ctx,
+    input logic [RING_IDX_W-1:0] record_slot,
+    input logic order_push,
+    input logic order_ready,
+    input logic switch_step,
+    input logic pack_live,
+    input logic [1:0] pack_open,
+    input logic [1:0] pack_unwritten,
+    input logic step,
+    input ctx_t pack_ctx,
+    input logic job_end,
+    input logic demap_valid,
+    input logic demap_marker,
+    input logic demap_symbol_last,
+    input ctx_t demap_ctx,
+    input logic [1:0][CW_COUNT_W-1:0] demap_count,
+    input cw_state_t [NUM_CTX-1:0][1:0] table_state,
+    input logic [NUM_CTX-1:0] table_open,
+    input cw_state_t [1:0] pack_state,
+    input logic [1:0][BEAT_OFFSET_W-1:0] pack_mark,
+    input logic [1:0][OPEN_W-1:0] open_count,
+    input beat_addr_t [1:0] open_addr,
+    input logic [1:0] beat_write,
+    input logic [1:0][BEAT_OFFSET_W-1:0] beat_first,
+    input logic [1:0][BEAT_OFFSET_W-1:0] beat_last,
+    input logic [1:0][BEAT_PTR_W-1:0] ring_write,
+    input logic [1:0][BEAT_PTR_W-1:0] ring_read,
+    input logic [1:0][BEAT_LEVEL_W-1:0] ring_level,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic        [$bits(beat_t)-1:0] ring0[BEAT_DEPTH],
-    input logic        [$bits(beat_t)-1:0] ring1[BEAT_DEPTH],
-    input beat_t       [           1:0] read_beat,
-    input logic        [$bits(job_end_t)-1:0] job_slots[JOB_FIFO_DEPTH],
-    input logic        [   NUM_CTX-1:0][$bits(job_end_t)+WRITE_COUNT_W-1:0] slot_state,
+    input logic [$bits(beat_t)-1:0] ring0[BEAT_DEPTH],
+    input logic [$bits(beat_t)-1:0] ring1[BEAT_DEPTH],
+    input beat_t [1:0] read_beat,
+    input logic [$bits(job_end_t)-1:0] job_slots[JOB_FIFO_DEPTH],
+    input logic [NUM_CTX-1:0][$bits(job_end_t)+WRITE_COUNT_W-1:0] slot_state,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [$bits(burst_t)-1:0] burst_slots0[BURST_FIFO_DEPTH],
-    input logic        [$bits(burst_t)-1:0] burst_slots1[BURST_FIFO_DEPTH],
-    input logic        [           1:0][BURST_PTR_W-1:0] burst_read,
-    input logic        [           1:0][BURST_PTR_W-1:0] burst_write,
-    input logic        [           1:0][BURST_LEVEL_W-1:0] burst_level,
-    input logic        [ JOB_PTR_W-1:0] job_read,
-    input logic        [ JOB_PTR_W-1:0] job_write,
-    input logic        [JOB_LEVEL_W-1:0] job_level,
-    input logic        [WRITE_COUNT_W-1:0] issue_count,
-    input logic        [WRITE_COUNT_W-1:0] response_count,
-    input logic        [   NUM_CTX-1:0] slot_full,
-    input logic        [   NUM_CTX-1:0] slot_acked,
-    input logic                         head_valid,
-    input ctx_t                         head_ctx,
-    input logic        [$bits(write_tag_t)-1:0] tag_slots[WRITES_MAX],
-    input logic        [ORDER_PTR_W-1:0] tag_read,
-    input logic        [ORDER_PTR_W-1:0] tag_write,
-    input logic        [ORDER_LEVEL_W-1:0] tag_level,
-    input logic        [$bits(write_kind_e)+BURST_LEN_W-1:0] order_slots[WRITES_MAX],
-    input logic        [ORDER_PTR_W-1:0] order_read,
-    input logic        [ORDER_PTR_W-1:0] order_write,
-    input logic        [ORDER_LEVEL_W-1:0] order_level,
-    input logic        [BURST_LEN_W-1:0] fetch_beat,
-    input logic                         stage_valid,
-    input write_kind_e                  stage_kind,
-    input logic                         stage_last
+    input logic [$bits(burst_t)-1:0] burst_slots0[BURST_FIFO_DEPTH],
+    input logic [$bits(burst_t)-1:0] burst_slots1[BURST_FIFO_DEPTH],
+    input logic [1:0][BURST_PTR_W-1:0] burst_read,
+    input logic [1:0][BURST_PTR_W-1:0] burst_write,
+    input logic [1:0][BURST_LEVEL_W-1:0] burst_level,
+    input logic [JOB_PTR_W-1:0] job_read,
+    input logic [JOB_PTR_W-1:0] job_write,
+    input logic [JOB_LEVEL_W-1:0] job_level,
+    input logic [WRITE_COUNT_W-1:0] issue_count,
+    input logic [WRITE_COUNT_W-1:0] response_count,
+    input logic [NUM_CTX-1:0] slot_full,
+    input logic [NUM_CTX-1:0] slot_acked,
+    input logic head_valid,
+    input ctx_t head_ctx,
+    input logic [$bits(write_tag_t)-1:0] tag_slots[WRITES_MAX],
+    input logic [ORDER_PTR_W-1:0] tag_read,
+    input logic [ORDER_PTR_W-1:0] tag_write,
+    input logic [ORDER_LEVEL_W-1:0] tag_level,
+    input logic [$bits(write_kind_e)+BURST_LEN_W-1:0] order_slots[WRITES_MAX],
+    input logic [ORDER_PTR_W-1:0] order_read,
+    input logic [ORDER_PTR_W-1:0] order_write,
+    input logic [ORDER_LEVEL_W-1:0] order_level,
+    input logic [BURST_LEN_W-1:0] fetch_beat,
+    input logic stage_valid,
+    input write_kind_e stage_kind,
+    input logic stage_last
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -390,6 +390,7 @@ module aly_wr_checker
   else $error("aly_wr: input changed job inside a symbol");
 `endif
 
+  // switch jobs only when clean
   a_switch_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(switch_step && pack_live) || pack_open == '0 && pack_unwritten == '0)
@@ -433,7 +434,7 @@ module aly_wr_checker
   function automatic logic [CW_COUNT_W-1:0] job_bytes(job_t job, logic cw);
     layer_count_t all;
     layer_count_t first;
-    all = (job.layers > layer_count_t'(NUM_LAYERS)) ? layer_count_t'(NUM_LAYERS) : job.layers;
+    all   = (job.layers > layer_count_t'(NUM_LAYERS)) ? layer_count_t'(NUM_LAYERS) : job.layers;
     first = job.two_cw ? all / 2 : all;
     if (!cw) begin
       return CW_COUNT_W'(first) * CW_COUNT_W'(2 * (int'(job.mod0) + 1));
@@ -457,8 +458,8 @@ module aly_wr_checker
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
       if (beat_write[c]) begin
-        ring_ctx_q[c][ring_write[c]] <= pack_ctx;
-        ring_addr_q[c][ring_write[c]] <= pack_state[c].addr;
+        ring_ctx_q[c][ring_write[c]]   <= pack_ctx;
+        ring_addr_q[c][ring_write[c]]  <= pack_state[c].addr;
         ring_index_q[c][ring_write[c]] <= BURST_LEN_W'(open_count[c]);
       end
     end
@@ -682,9 +683,9 @@ module aly_wr_checker
 
       // chain the beats of each burst
       for (int i = 0; i < BEAT_DEPTH; i++) begin
-        slot = ring_read[c] + BEAT_PTR_W'(i);
+        slot  = ring_read[c] + BEAT_PTR_W'(i);
         other = slot - 1'b1;
-        beat = (c == 1) ? beat_t'(ring1[slot]) : beat_t'(ring0[slot]);
+        beat  = (c == 1) ? beat_t'(ring1[slot]) : beat_t'(ring0[slot]);
         if (i < int'(ring_level[c])) begin
           ring_ok[c] &= beat.first <= beat.last;
           if (i > 0 && ring_index_q[c][slot] != '0) begin
@@ -785,8 +786,7 @@ module aly_wr_checker
           stage_kind == kind_q[stage_entry] && stage_index <= entry_last[stage_entry] &&
           stage_last == (stage_index == entry_last[stage_entry]);
       if (stage_kind != WRITE_RECORD) begin
-        order_ok &= read_beat[stage_kind == WRITE_CW1].first <=
-            read_beat[stage_kind == WRITE_CW1].last;
+        order_ok &= read_beat[stage_kind==WRITE_CW1].first <= read_beat[stage_kind==WRITE_CW1].last;
       end
     end
     if (m_axi_wvalid) begin
