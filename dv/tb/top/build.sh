@@ -78,7 +78,7 @@ verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage $trace \
   dv/tb/top/tb_reg_tests.cpp dv/tb/top/tb_job_tests.cpp \
   dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp dv/tb/top/tb_dfts_tests.cpp \
   dv/tb/top/tb_spec_tests.cpp dv/tb/top/tb_mixed_tests.cpp dv/tb/top/tb_rule_tests.cpp \
-  $model
+  dv/tb/top/tb_outcome_tests.cpp $model
 
 # Generated files equal to those of ALY_REUSE, an earlier build of this
 # testbench copied into the output folder, keep its timestamps, so make

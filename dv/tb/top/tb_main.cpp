@@ -94,6 +94,10 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"rule_outputs_registered", tb::test_rule_outputs_registered},
       {"rule_test_en", tb::test_rule_test_en},
       {"rule_re_read_order", tb::test_rule_re_read_order},
+      {"rule_abort_outcome", tb::test_rule_abort_outcome},
+      {"rule_invalid_no_reads", tb::test_rule_invalid_no_reads},
+      {"rule_ring_tail_wrap", tb::test_rule_ring_tail_wrap},
+      {"rule_quiesce_waits", tb::test_rule_quiesce_waits},
   };
   return table;
 }

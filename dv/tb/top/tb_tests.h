@@ -115,6 +115,11 @@ void test_rule_outputs_registered(Tb& tb);
 void test_rule_test_en(Tb& tb);
 void test_rule_re_read_order(Tb& tb);
 
+void test_rule_abort_outcome(Tb& tb);
+void test_rule_invalid_no_reads(Tb& tb);
+void test_rule_ring_tail_wrap(Tb& tb);
+void test_rule_quiesce_waits(Tb& tb);
+
 }  // namespace tb
 
 #endif
