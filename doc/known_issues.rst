@@ -53,6 +53,8 @@ Failing tests
      - Target 2 is missed with two carriers on air together. With the segment merges the CP-OFDM symbols take up to 10,144 cycles beside LTE-A 4 × 1,200 and the CP-OFDM and NR 1 × 3,240 DFT-spread symbols fall further behind every symbol (up to 42,030 and 54,947 cycles), because reads and credit are in job order (R19) and, for seeds 0, 2 and 3, ``aly_qr``, ``aly_mmse`` or the read port lack the rate (R21, R24). ``verification.rst`` tabulates the figures.
    * - ``dfts_mixed_traffic``, seed 6
      - An NR 1 × 3,240 DFT-spread symbol followed by four full-band CP-OFDM symbols at G = 2. The CP-OFDM symbol right after it takes 3,019 cycles against 3,000 (``.ci/run`` of commit d906dc0). It met the bound by 24 cycles on the branch that built the segment merges, before the K-best levels were given their own phases. At G = 2 ``aly_qr`` needs 3 cycles per RE, so the CP-OFDM symbol has little slack left after the DFT-spread symbol's 3,240 items pass the merges at one per cycle.
+   * - ``rule_abort_outcome``, seeds 1 and 2 of both builds
+     - An ABORTED record is written, acknowledged and counted by COMP_WR while read bursts of its job are still outstanding, where ``interface.rst`` (Abort) lets a job complete ABORTED only once its outstanding reads and writes have finished. In each of the three rounds per run in which the memory held a job's read data back for 2,000 to 4,000 cycles and the abort came within 300 cycles of the job's first read, COMP_WR counted the record with 3 to 16 of the job's read bursts outstanding (first in small seed 1 at cycle 2,807, COMP_WR 6 with 5 bursts outstanding, where 5 was expected until the last read beat). ABORT_DONE came after the last read beat in every round, so no later job could start on the late data. Software that frees a job's input buffers on its ABORTED record can still have them read. The other checks of the test pass (``verification.rst``, Outcome tests).
 
 Weaknesses
 ----------
@@ -105,7 +107,7 @@ Weaknesses
    * - line counts of combinational blocks
      - An ``always_comb`` block without branches counts as run whenever one of its inputs changes after the first reset, including the reset cycles, so its line count says little about the stimulus. Branch counts are not affected. The coverage builds keep these blocks whole with ``-fno-split``, which the builds without coverage do not, and the large build then reports one false combinational loop (UNOPTFLAT, ``fail`` of ``aly_cfg_check``), which Verilator settles by evaluating it again.
    * - interface rules without a top-level check
-     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. ``rule_re_read_order`` checks at every AR beat that RE reads and credit keep job order behind a paced job that waits for credit. It does not check the header and channel reads of later jobs, because ``interface.rst`` allows them to run ahead without requiring it, and its table of jobs in flight gives job order for these reads while its text lets the header of an unpaced job pass a paced job that waits at a symbol end. The test counts them instead. In the runs of both builds they ran ahead during a hold only while the held job was inside its last symbol, and never came after a later job's. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job.
+     - ``verification.rst`` (Specification coverage) maps the rules of ``interface.rst`` to tests. ``rule_re_read_order`` checks at every AR beat that RE reads and credit keep job order behind a paced job that waits for credit. It does not check the header and channel reads of later jobs, because ``interface.rst`` allows them to run ahead without requiring it, and its table of jobs in flight gives job order for these reads while its text lets the header of an unpaced job pass a paced job that waits at a symbol end. The test counts them instead. In the runs of both builds they ran ahead during a hold only while the held job was inside its last symbol, and never came after a later job's. Three have no top-level check, because the ports do not show them: the JOB_SEQ wrap at 2^32 (at least 2^35 cycles of jobs), LOAD_HIGH following an RE on the 5th edge after the K-best array takes it (an internal handshake), and operand isolation, which the bound isolation checkers assert and ``perf_target4`` reports without a limit. Three more are checked in part. ``rule_outputs_registered`` shows that no input reaches an output without a clock edge, but logic between flops and an output needs a netlist check. ``rule_test_en`` runs jobs and the gate rules with ``test_en`` high, but the forced clocks do not show at the ports. ``rule_channel_priority`` checks the first channel burst of a job with empty staging only, because the free staging space is not visible later in a job. ``rule_quiesce_waits`` checks a reopen asked for during a quiesce, but not a quiesce asked for during a reopen, because a reopen lasts at most 2 cycles, less than one register access.
    * - timing of the rule tests
      - ``rule_comp_rd_start`` cannot see the start check itself. It takes the start after an ENABLE write as the reference and fails only if a COMP_RD write starts the job sooner, or within 1 cycle of the write. ``rule_channel_priority`` allows a channel request 16 cycles after the header beat arrives, a figure chosen by the test, not the specification. In ``rule_irq_set_wins`` a W1C cannot reach the cycle in which a refused register write sets RING_ERROR or COMP_ERROR, because the register port answers one write before it takes the next. The closest W1C comes 3 cycles after the set, so the set-wins rule of these two bits is not exercised.
    * - ports with ``test_en`` high
@@ -137,6 +139,6 @@ Weaknesses
    * - aly_qr pass-through of jobs without QR
      - For a CP-OFDM job that aly_qr only forwards (linear or single-layer), the first RE of each group waits for the group's last channel column, because aly_qr must know whether an abort cut the group. The pass-through is one RE per cycle only while the channel stream keeps up. The block rate is set by aly_mmse, which waits for the same columns.
    * - abort outcome of each job
-     - A job whose input the reader had passed on when the abort was taken must complete normally, and every other job in flight ABORTED. The ports do not show when the reader passes a job's input on, so the abort tests accept either outcome for every job in flight and check only the record fields and that the streams hold a prefix of the model's. A design that aborted a job whose input was complete would pass them. The tests do require at least one ABORTED record, so an abort that never cuts a job fails.
+     - A job whose input the reader had passed on when the abort was taken must complete normally, and every other job in flight ABORTED. The ports do not show when the reader passes a job's input on. ``rule_abort_outcome`` checks the cases whose outcome is certain: a job that has written every LLR byte must complete OK, and a paced job short of credit, a job queued behind it and a job whose read data is held back must complete ABORTED. For any other job in flight, such as one whose reads have all returned but whose LLRs are not all written, the abort tests accept either outcome and check only the record fields and that the streams hold a prefix of the model's. They do require at least one ABORTED record, so an abort that never cuts a job fails.
    * - reads accepted before their write
      - ``reg_same_cycle`` and ``reg_same_cycle_effects`` require a read accepted before its write is taken to return the old value. With no idle cycles in the register master every read was accepted in the cycle of its write (100 of 100 reads in ``reg_same_cycle`` seed 1 and 120 of 120 in ``reg_same_cycle_effects`` seeds 1 and 2, on both builds), so that case was not exercised.

@@ -22,7 +22,7 @@ sources are in ``dv/tb/top``.
      - job generator, memory image writer, software driver, input pacing
    * - ``tb_reg_tests.cpp``, ``tb_job_tests.cpp``, ``tb_power_tests.cpp``,
        ``tb_perf_tests.cpp``, ``tb_dfts_tests.cpp``, ``tb_spec_tests.cpp``,
-       ``tb_mixed_tests.cpp``, ``tb_rule_tests.cpp``
+       ``tb_mixed_tests.cpp``, ``tb_rule_tests.cpp``, ``tb_outcome_tests.cpp``
      - the tests
    * - ``tb_main.cpp``
      - argument parsing and the result line
@@ -61,7 +61,7 @@ For the large build the script runs
      dv/tb/top/tb_perf_tests.cpp dv/tb/top/tb_power_tests.cpp \
      dv/tb/top/tb_dfts_tests.cpp dv/tb/top/tb_spec_tests.cpp \
      dv/tb/top/tb_mixed_tests.cpp dv/tb/top/tb_rule_tests.cpp \
-     dv/model/aly_model.cpp
+     dv/tb/top/tb_outcome_tests.cpp dv/model/aly_model.cpp
 
 The small build uses ``rtl/small.f`` and its own top, ``aly_top_small``,
 which sets the parameters 2, 4, 1, 8, 106 and 0 itself, so the script passes
@@ -2506,6 +2506,140 @@ Some rules cannot be seen at the ports:
   Checking them needs the gated clocks themselves, in a unit testbench of
   ``aly_pm`` or on the netlist.
 
+Outcome tests
+~~~~~~~~~~~~~
+
+The tests of ``tb_outcome_tests.cpp`` check rules of ``interface.rst``
+whose outcome the other tests accept in more than one form, or do not
+reach. Each test sets up cases in which only one outcome meets the rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - rule
+     - how the cases are set up and checked
+   * - ``rule_abort_outcome``
+     - at an abort, a job whose input has all been passed on completes
+       normally, and every other valid job in flight completes ABORTED once
+       its outstanding reads and writes have finished
+     - Each of six rounds first runs a small job until every byte of its LLR
+       streams has been strobed, with every B response held, so its input
+       has all been passed on. Even rounds then queue a paced job of 2 or 3
+       symbols, credited for 0 to 2 whole symbols and waited on until those
+       symbols are written, and an unpaced job behind it, whose RE records
+       cannot be requested before the paced job's. Odd rounds queue an
+       unpaced job whose read data the memory holds back for 2,000 to 4,000
+       cycles, and abort within 300 cycles of its first read. The first job
+       must complete OK with the model's record and LLRs, the paced job
+       ABORTED with exactly the bytes of its credited symbols, the job
+       behind it ABORTED with none, and the held job ABORTED. COMP_WR is
+       polled while the held job's reads are outstanding and must not count
+       its record. Once the records are acknowledged, IRQ_STATUS must hold
+       DONE, ERROR and ABORT_DONE, both interrupt outputs must be high, and
+       ERROR_INFO must give ABORTED and the slot of the youngest job. No read
+       burst may be accepted after ABORT_DONE, and a job queued after each
+       abort must match the model.
+   * - ``rule_invalid_no_reads``
+     - an INVALID job reads no input and writes no LLR
+     - Six rounds of 4 to 9 jobs, about 40% of them INVALID with every field
+       code of the build and some with two faults, the others random valid
+       jobs, about 30% of them paced and credited in steps of 1 to 100
+       records, and in the large build some DFT-spread. Every address of an
+       INVALID job (RE_BASE, CH_BASE and both LLR bases, with strides up to
+       32 KB) lies in a window that no valid job uses. A read burst that
+       touches the window fails the run, and so does a strobe there.
+   * - ``rule_ring_tail_wrap``
+     - the RING_TAIL acceptance rule, RING_ERROR, RING_EMPTY and RING_FULL
+       with the head away from zero and past the wrap at 128
+     - INVALID jobs move RING_HEAD by 1 to 80 entries per stage, over at
+       least 300 jobs. With ENABLE clear, every ring entry is given an
+       INVALID descriptor and RING_TAIL is written 40 times in even stages,
+       ending with the ring full, and 3 to 12 times in odd stages. The values
+       are head + 64, head + 65, one behind the tail, head + 127, small steps
+       and random values. Each write must be accepted or refused by the rule
+       taken modulo 128, and RING_TAIL, RING_ERROR, ``irq_error``, RING_EMPTY
+       and RING_FULL are read after it. ENABLE is then set, and exactly the
+       jobs from head to tail must run, in ring order.
+   * - ``rule_quiesce_waits``
+     - a change of the engine count asked for during a quiesce waits for it
+       to end
+     - Large build only. Two K-best jobs of 12 to 24 PRB at K = 16 run on
+       both engines. Once they write LLRs, the memory withholds WREADY, so
+       engine 1 keeps vectors that it cannot pass on. After 3,000 to 5,000
+       cycles ENGINE_MODE 1 is written, and ENGINES must read 1 at once. If
+       QUIESCE stays set for the next 2,000 cycles, ENGINE_MODE 2 is written,
+       and every PM_STATUS read of the 2,000 cycles after it must show
+       ENGINES 1 and QUIESCE set. The write port is then released, both
+       engines must return, and the jobs must match the model. Of six rounds,
+       at least one must hold the quiesce.
+
+Each test runs seeds 1 and 2, ``rule_quiesce_waits`` on the large build and
+the others on both builds. The figures below come from
+``dv/tb/top/run_tests.sh small`` and ``dv/tb/top/run_tests.sh large
+'rule_abort_outcome\|rule_invalid_no_reads\|rule_ring_tail_wrap\|rule_quiesce_waits'``
+on commit 3f0df85. The whole small suite ran with them, and only
+``rule_abort_outcome`` failed, on both builds and both seeds
+(``known_issues.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - figure
+     - large, seeds 1 and 2
+     - small, seeds 1 and 2
+   * - ``rule_abort_outcome``
+     - first jobs completed OK, jobs completed ABORTED as expected
+     - 6 and 9, 6 and 9
+     - 6 and 9, 6 and 9
+   * - ``rule_abort_outcome``
+     - held jobs whose ABORTED record COMP_WR counted while their reads
+       were outstanding, and the read bursts outstanding then
+     - 3 of 3 (16, 13, 5), 3 of 3 (4, 8, 3)
+     - 3 of 3 (5, 10, 6), 3 of 3 (4, 3, 5)
+   * - ``rule_abort_outcome``
+     - ABORT_DONE read as set with reads outstanding, read bursts accepted
+       between an ABORT write and ABORT_DONE
+     - 0 and 0, 0 and 0
+     - 0 and 0, 0 and 0
+   * - ``rule_invalid_no_reads``
+     - INVALID jobs of all jobs, paced jobs, read bursts checked
+     - 18 of 34, 4, 165 and 17 of 38, 6, 251
+     - 22 of 38, 7, 101 and 14 of 33, 5, 121
+   * - ``rule_ring_tail_wrap``
+     - heads of the sweeps
+     - 0, 120, 114 and 0, 60, 15, 90, 47
+     - 0, 95, 90, 59 and 0, 120, 80, 18
+   * - ``rule_ring_tail_wrap``
+     - tail writes accepted, refused and leaving the ring full, jobs run
+     - 13, 42, 41, 306 and 32, 65, 31, 359
+     - 38, 66, 24, 379 and 26, 65, 42, 338
+   * - ``rule_quiesce_waits``
+     - rounds with the quiesce held when the reopen was asked for, PM_STATUS
+       reads while it was held
+     - 6 of 6, 1,599 and 6 of 6, 1,607
+     - not run
+
+In every round of ``rule_abort_outcome`` with read data held back, the
+ABORTED record was written, acknowledged and counted by COMP_WR while 3 to
+16 read bursts of its job were still outstanding, and ABORT_DONE came only
+after the last read beat. Every other outcome that the test checks held.
+
+A copy of ``tb_outcome_tests.cpp`` with one expectation changed, built in
+a scratch copy of the small testbench (the large one for
+``rule_quiesce_waits``) and run on seed 1, showed that the checks can fail.
+The first job expected ABORTED, a paced job expected to count one credited
+symbol more, and ERROR_INFO expected with the slot of the oldest job each
+stopped ``rule_abort_outcome`` at the changed check. A window moved onto
+the buffers of the valid jobs, and a copy that turns a quarter of the
+window's descriptors valid, stopped ``rule_invalid_no_reads`` at the first
+read burst in the window (0x61000000 in the second case). Tail writes
+accepted up to head + 65, and distances taken without the modulo, stopped
+``rule_ring_tail_wrap`` at head 95. ENGINES expected at 2 while the
+quiesce was held stopped ``rule_quiesce_waits`` at its first read
+(PM_STATUS 0x001100F5).
+
 Specification coverage
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2598,7 +2732,8 @@ observe is listed with the reason.
      - ``job_field_corners``
    * - STATUS RING_EMPTY and RING_FULL
      - Register map, Job ring
-     - ``reg_ring_tail``, ``job_invalid``
+     - ``reg_ring_tail``, ``job_invalid``, ``rule_ring_tail_wrap`` (head
+       anywhere from 0 to 127)
    * - COMP_BASE[4:0] read zero
      - Register map
      - ``reg_rw_fields``
@@ -2617,7 +2752,8 @@ observe is listed with the reason.
    * - the RING_TAIL acceptance rule and RING_ERROR
      - Job ring
      - ``reg_ring_tail`` (head at zero), ``job_invalid`` (head elsewhere, two
-       writes)
+       writes), ``rule_ring_tail_wrap`` (head past 64 and past the wrap at
+       128, then exactly the jobs from head to tail run)
    * - a job starts only while ENABLE is set
      - Job ring
      - ``reg_ring_tail``, ``job_field_corners``
@@ -2668,6 +2804,10 @@ observe is listed with the reason.
      - Descriptor validation
      - ``job_invalid``, ``job_comp_lag``, ``job_field_corners`` (behind
        valid jobs)
+   * - an INVALID job reads no input
+     - Descriptor validation, Abort
+     - ``rule_invalid_no_reads`` (among valid and paced jobs, every address
+       of the INVALID job in a window that no valid job uses)
    * - every LLR byte written once, no strobe outside the streams and records
      - LLR streams
      - every job test (memory model)
@@ -2742,11 +2882,13 @@ observe is listed with the reason.
      - ``reg_irq``
    * - DONE on every acknowledged record whatever its status
      - Completion and interrupts
-     - ``job_w1c_race``, ``job_comp_rd``, ``job_error_mix``
+     - ``job_w1c_race``, ``job_comp_rd``, ``job_error_mix``,
+       ``rule_abort_outcome`` (ABORTED)
    * - ERROR and ERROR_INFO from the last record that is not OK
      - Completion and interrupts, Register map
      - ``job_invalid``, ``job_comp_rd`` (INVALID), ``job_error_mix`` (every
-       status but ABORTED)
+       status but ABORTED), ``rule_abort_outcome`` (ABORTED after OK
+       records)
    * - ERROR_INFO holds the field code of an INVALID job, also after an abort
      - Register map, Abort
      - ``job_abort_invalid``
@@ -2767,7 +2909,27 @@ observe is listed with the reason.
      - ``job_abort``, ``job_abort_dfts``, ``dfts_abort``
    * - jobs in flight end ABORTED with a prefix given by the byte counts
      - Abort
-     - ``job_abort``, ``job_abort_busy``, ``dfts_abort_busy``
+     - ``job_abort``, ``job_abort_busy``, ``dfts_abort_busy``,
+       ``rule_abort_outcome`` (exact counts of a paced job cut at a symbol
+       end)
+   * - a job whose input has all been passed on at the abort completes
+       normally, every other valid job in flight ABORTED
+     - Abort
+     - ``rule_abort_outcome`` for the cases whose outcome is certain: a job
+       with every LLR byte written must complete OK, a paced job short of
+       credit, a job queued behind it and a job whose read data is held back
+       must complete ABORTED. Other jobs are accepted with either outcome
+       (``known_issues.rst``)
+   * - an ABORTED job completes only once its outstanding reads and writes
+       have finished
+     - Abort
+     - ``rule_abort_outcome`` (COMP_WR polled while the reads are held),
+       which fails: the record is counted with the reads outstanding
+   * - the block stops fetching at an abort
+     - Abort
+     - ``rule_abort_outcome`` (no read burst accepted after ABORT_DONE; the
+       bursts between the ABORT write and ABORT_DONE are counted, not
+       bounded, because ``interface.rst`` gives no latency)
    * - ABORTING clears and ABORT_DONE is set once every context is free
      - Abort
      - ``job_abort``, ``reg_rw_fields``, ``job_abort_edge``
@@ -2876,7 +3038,10 @@ observe is listed with the reason.
      - ``pm_quiesce``
    * - a change requested during a quiesce or reopen waits for it
      - Quiesce
-     - ``job_reconfig`` (final engine count only)
+     - ``job_reconfig`` (final engine count only), ``rule_quiesce_waits``
+       (a reopen asked for during a quiesce held by the write port; a
+       quiesce asked for during a reopen is not placed, because a reopen
+       lasts at most 2 cycles)
    * - DFTS_ON while a context holds a valid DFT-spread job
      - Quiesce
      - ``dfts_abort_busy``, ``dfts_reset_quiesce``
