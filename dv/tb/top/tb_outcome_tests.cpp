@@ -165,7 +165,7 @@ void test_rule_abort_outcome(Tb& tb) {
 
     // COMP_WR must not count the held job's record before its reads end
     if (!paced_round) {
-      const uint32_t counted = (driver.next_seq) & 127;
+      const uint32_t counted = driver.next_seq & 127;
       int polls = 0;
       while (tb.mem.reads_outstanding() > 0) {
         const uint32_t comp_wr = tb.axil.rd(ALY_REG_COMP_WR) & 127;
@@ -247,7 +247,7 @@ void test_rule_abort_outcome(Tb& tb) {
 
 // An INVALID job reads no input and writes no LLR. Its buffers lie in a
 // window that no valid job uses, among valid jobs of which some are paced
-// and credited late, so that reads run ahead into later jobs.
+// and credited late, so that reads can run ahead into later jobs.
 void test_rule_invalid_no_reads(Tb& tb) {
   tb.reset((int)tb.uniform(1, 30));
   randomize_memory_timing(tb, 10);
