@@ -25,13 +25,15 @@ bool symbols_written(Tb& tb, const Job& job, int symbols) {
   return true;
 }
 
-// a small unpaced CP-OFDM job
-JobSpec short_spec(Tb& tb, int prb_max, int symbols_max) {
+// a small unpaced job of the given mode
+JobSpec short_spec(Tb& tb, int prb_max, int symbols_max, bool dfts = false) {
   RandomJobOptions options;
+  options.allow_dfts = dfts;
   options.prb_max = prb_max;
   options.symbols_max = symbols_max;
   JobSpec spec = random_spec(tb, options);
-  spec.dfts = false;
+  while (dfts && !spec.dfts) spec = random_spec(tb, options);
+  spec.dfts = dfts;
   spec.paced = false;
   return spec;
 }
@@ -98,9 +100,14 @@ void test_rule_abort_outcome(Tb& tb) {
   for (int round = 0; round < 6; ++round) {
     const bool paced_round = round % 2 == 0;
 
+    // DFT-spread jobs in the large build: the first job in rounds 2 and 3,
+    // the jobs that are cut in rounds 2 to 5
+    const bool cut_dfts = tb.build.dfts && round >= 2;
+    const bool first_dfts = cut_dfts && round < 4;
+
     // a finished job, every LLR byte written and its B responses held
     tb.mem.b_gate = ~0ull;
-    std::vector<Job> first{make_job(tb, allocator, short_spec(tb, 2, 1))};
+    std::vector<Job> first{make_job(tb, allocator, short_spec(tb, 2, 1, first_dfts))};
     driver.submit(first);
     const Job finished = driver.pending.back();
     outcomes[finished.seq] = Outcome{ALY_STATUS_OK, {-1, -1}};
@@ -111,10 +118,10 @@ void test_rule_abort_outcome(Tb& tb) {
 
     if (paced_round) {
       // a paced job credited up to a symbol end, an unpaced job behind it
-      JobSpec spec = short_spec(tb, 1, 3);
+      JobSpec spec = short_spec(tb, 1, 3, cut_dfts);
       spec.paced = true;
       spec.symbols = (int)tb.uniform(2, 3);
-      JobSpec behind = short_spec(tb, 2, 2);
+      JobSpec behind = short_spec(tb, 2, 2, cut_dfts);
       std::vector<Job> jobs{make_job(tb, allocator, spec), make_job(tb, allocator, behind)};
       for (const auto& record : jobs[0].paced_records)
         tb.mem.write_bytes(record.first, record.second);
@@ -142,7 +149,7 @@ void test_rule_abort_outcome(Tb& tb) {
       // an unpaced job whose read data is held back
       tb.mem.read_latency_min = tb.mem.read_latency_max = (int)tb.uniform(2000, 4000);
       const uint64_t reads_before = reads_accepted;
-      std::vector<Job> jobs{make_job(tb, allocator, short_spec(tb, 4, 2))};
+      std::vector<Job> jobs{make_job(tb, allocator, short_spec(tb, 4, 2, cut_dfts))};
       driver.submit(jobs);
       const Job held = driver.pending.back();
       held_record = driver.comp_base + 32 * (held.seq & 63);
