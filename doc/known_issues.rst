@@ -54,7 +54,7 @@ Failing tests
    * - ``dfts_mixed_traffic``, seed 6
      - An NR 1 × 3,240 DFT-spread symbol followed by four full-band CP-OFDM symbols at G = 2. The CP-OFDM symbol right after it takes 3,019 cycles against 3,000 (``.ci/run`` of commit d906dc0). It met the bound by 24 cycles on the branch that built the segment merges, before the K-best levels were given their own phases. At G = 2 ``aly_qr`` needs 3 cycles per RE, so the CP-OFDM symbol has little slack left after the DFT-spread symbol's 3,240 items pass the merges at one per cycle.
    * - ``rule_abort_outcome``, seeds 1 and 2 of both builds
-     - An ABORTED record is written, acknowledged and counted by COMP_WR while read bursts of its job are still outstanding, where ``interface.rst`` (Abort) lets a job complete ABORTED only once its outstanding reads and writes have finished. In each of the three rounds per run in which the memory held a job's read data back for 2,000 to 4,000 cycles and the abort came within 300 cycles of the job's first read, COMP_WR counted the record with 3 to 16 of the job's read bursts outstanding (first in small seed 1 at cycle 2,807, COMP_WR 6 with 5 bursts outstanding, where 5 was expected until the last read beat). ABORT_DONE came after the last read beat in every round, so no later job could start on the late data. Software that frees a job's input buffers on its ABORTED record can still have them read. The other checks of the test pass (``verification.rst``, Outcome tests).
+     - An ABORTED record is written, acknowledged and counted by COMP_WR while read bursts of its job are still outstanding, where ``interface.rst`` (Abort) lets a job complete ABORTED only once its outstanding reads and writes have finished. In each of the three rounds per run in which the memory held back the read data of a CP-OFDM job or, in the large build, a DFT-spread job for 2,000 to 4,000 cycles, and the abort came within 300 cycles of the job's first read, COMP_WR counted the record with 3 to 16 of the job's read bursts outstanding (first in small seed 1 at cycle 2,807, COMP_WR 6 with 5 bursts outstanding, where 5 was expected until the last read beat). ABORT_DONE came after the last read beat in every round, so no later job could start on the late data. Software that frees a job's input buffers on its ABORTED record can still have them read. The other checks of the test pass (``verification.rst``, Outcome tests).
 
 Weaknesses
 ----------

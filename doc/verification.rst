@@ -2530,10 +2530,12 @@ reach. Each test sets up cases in which only one outcome meets the rule.
        symbols are written, and an unpaced job behind it, whose RE records
        cannot be requested before the paced job's. Odd rounds queue an
        unpaced job whose read data the memory holds back for 2,000 to 4,000
-       cycles, and abort within 300 cycles of its first read. The first job
-       must complete OK with the model's record and LLRs, the paced job
-       ABORTED with exactly the bytes of its credited symbols, the job
-       behind it ABORTED with none, and the held job ABORTED. COMP_WR is
+       cycles, and abort within 300 cycles of its first read. In the large
+       build the jobs that are cut are DFT-spread from round 2 on, and so is
+       the first job in rounds 2 and 3. The first job must complete OK with
+       the model's record and LLRs, the paced job ABORTED with exactly the
+       bytes of its credited symbols, the job behind it ABORTED with none,
+       and the held job ABORTED. COMP_WR is
        polled while the held job's reads are outstanding and must not count
        its record. Once the records are acknowledged, IRQ_STATUS must hold
        DONE, ERROR and ABORT_DONE, both interrupt outputs must be high, and
@@ -2578,9 +2580,9 @@ Each test runs seeds 1 and 2, ``rule_quiesce_waits`` on the large build and
 the others on both builds. The figures below come from
 ``dv/tb/top/run_tests.sh small`` and ``dv/tb/top/run_tests.sh large
 'rule_abort_outcome\|rule_invalid_no_reads\|rule_ring_tail_wrap\|rule_quiesce_waits'``
-on commit 3f0df85. The whole small suite ran with them, and only
-``rule_abort_outcome`` failed, on both builds and both seeds
-(``known_issues.rst``).
+on commit 408de13. The whole small suite ran with them on commit 3f0df85,
+whose small-build tests draw the same jobs, and only ``rule_abort_outcome``
+failed. It fails on both builds and both seeds (``known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -2596,7 +2598,7 @@ on commit 3f0df85. The whole small suite ran with them, and only
    * - ``rule_abort_outcome``
      - held jobs whose ABORTED record COMP_WR counted while their reads
        were outstanding, and the read bursts outstanding then
-     - 3 of 3 (16, 13, 5), 3 of 3 (4, 8, 3)
+     - 3 of 3 (16, 10, 6), 3 of 3 (4, 3, 11)
      - 3 of 3 (5, 10, 6), 3 of 3 (4, 3, 5)
    * - ``rule_abort_outcome``
      - ABORT_DONE read as set with reads outstanding, read bursts accepted
@@ -2624,10 +2626,11 @@ on commit 3f0df85. The whole small suite ran with them, and only
 In every round of ``rule_abort_outcome`` with read data held back, the
 ABORTED record was written, acknowledged and counted by COMP_WR while 3 to
 16 read bursts of its job were still outstanding, and ABORT_DONE came only
-after the last read beat. Every other outcome that the test checks held.
+after the last read beat. This holds for the DFT-spread jobs of the large
+build as well. Every other outcome that the test checks held.
 
-A copy of ``tb_outcome_tests.cpp`` with one expectation changed, built in
-a scratch copy of the small testbench (the large one for
+A copy of ``tb_outcome_tests.cpp`` of commit 408de13 with one expectation
+changed, built in a scratch copy of the small testbench (the large one for
 ``rule_quiesce_waits``) and run on seed 1, showed that the checks can fail.
 The first job expected ABORTED, a paced job expected to count one credited
 symbol more, and ERROR_INFO expected with the slot of the oldest job each
@@ -2636,7 +2639,7 @@ the buffers of the valid jobs, and a copy that turns a quarter of the
 window's descriptors valid, stopped ``rule_invalid_no_reads`` at the first
 read burst in the window (0x61000000 in the second case). Tail writes
 accepted up to head + 65, and distances taken without the modulo, stopped
-``rule_ring_tail_wrap`` at head 95. ENGINES expected at 2 while the
+``rule_ring_tail_wrap`` at head 95, the first head past 64. ENGINES expected at 2 while the
 quiesce was held stopped ``rule_quiesce_waits`` at its first read
 (PM_STATUS 0x001100F5).
 
