@@ -2578,11 +2578,12 @@ reach. Each test sets up cases in which only one outcome meets the rule.
 
 Each test runs seeds 1 and 2, ``rule_quiesce_waits`` on the large build and
 the others on both builds. The figures below come from
-``dv/tb/top/run_tests.sh small`` and ``dv/tb/top/run_tests.sh large
+``dv/tb/top/run_tests.sh <build>
 'rule_abort_outcome\|rule_invalid_no_reads\|rule_ring_tail_wrap\|rule_quiesce_waits'``
-on commit 408de13. The whole small suite ran with them on commit 3f0df85,
-whose small-build tests draw the same jobs, and only ``rule_abort_outcome``
-failed. It fails on both builds and both seeds (``known_issues.rst``).
+on commit 408de13, for both builds. The whole small suite ran with them on
+commit 3f0df85, whose small-build tests draw the same jobs, and only
+``rule_abort_outcome`` failed. It fails on both builds and both seeds
+(``known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -2602,7 +2603,7 @@ failed. It fails on both builds and both seeds (``known_issues.rst``).
      - 3 of 3 (5, 10, 6), 3 of 3 (4, 3, 5)
    * - ``rule_abort_outcome``
      - ABORT_DONE read as set with reads outstanding, read bursts accepted
-       between an ABORT write and ABORT_DONE
+       from the answer to an ABORT write to ABORT_DONE
      - 0 and 0, 0 and 0
      - 0 and 0, 0 and 0
    * - ``rule_invalid_no_reads``
@@ -2639,9 +2640,9 @@ the buffers of the valid jobs, and a copy that turns a quarter of the
 window's descriptors valid, stopped ``rule_invalid_no_reads`` at the first
 read burst in the window (0x61000000 in the second case). Tail writes
 accepted up to head + 65, and distances taken without the modulo, stopped
-``rule_ring_tail_wrap`` at head 95, the first head past 64. ENGINES expected at 2 while the
-quiesce was held stopped ``rule_quiesce_waits`` at its first read
-(PM_STATUS 0x001100F5).
+``rule_ring_tail_wrap`` at head 95, the first head past 64. ENGINES
+expected at 2 while the quiesce was held stopped ``rule_quiesce_waits`` at
+its first read (PM_STATUS 0x001100F5).
 
 Specification coverage
 ~~~~~~~~~~~~~~~~~~~~~~
