@@ -2581,8 +2581,10 @@ the others on both builds. The figures below come from
 ``dv/tb/top/run_tests.sh <build>
 'rule_abort_outcome\|rule_invalid_no_reads\|rule_ring_tail_wrap\|rule_quiesce_waits'``
 on commit 408de13, for both builds. The whole small suite ran with them on
-commit 3f0df85, whose small-build tests draw the same jobs, and only
-``rule_abort_outcome`` failed. It fails on both builds and both seeds
+commit 3f0df85, whose small-build tests draw the same jobs, and again on
+commit cd29024, which merges the ``aly_wr`` checker of 9ce4e1a. Both times
+131 runs passed and only the two ``rule_abort_outcome`` runs failed, with
+the same figures. The test fails on both builds and both seeds
 (``known_issues.rst``).
 
 .. list-table::
