@@ -3297,3 +3297,263 @@ the unit's flops change at the clock edge while its inputs follow 100 ps
 later, so the output passes through a value that the RTL run, where both
 change in the same step, never shows. The replay counts such a pulse as
 two toggles.
+
+Results at G = 12
+~~~~~~~~~~~~~~~~~
+
+Odd seeds of ``power_one_third`` share each channel estimate across 12
+subcarriers (G = 12) instead of 2. The seed also draws its own data, reset
+length and wait states. The same netlists as above were
+replayed with seed 1. The testbench, ``scripts/power.sh``,
+``dv/power/replay.py``, ``netsim.py`` and ``netsim.cpp`` are those of commit
+``db9bba7``, whose RTL is that of ``d1f54d0`` for the ``aly_kb`` engine and
+that of ``7316cf3`` for every other unit (only checkers differ), so the trace
+matches every netlist and needs no port comparison. The traced testbench ran
+seed 1 with 340,187 checks in 166,765 cycles and passed. Every unit was
+replayed over all of them, from time 0 through reset, register setup, the
+12 data symbols and the idle time up to the end of the 14th symbol period.
+As for seed 0, the figures hold no clock tree, no wire capacitance, no
+glitches and no glue of ``aly_top``.
+
+The ``aly_kb`` engine was measured by
+
+.. code-block:: sh
+
+   ALY_POWER_SEED=1 ALY_POWER_JOBS=2 scripts/power.sh <netlists> <work>/s1_kb aly_kb
+
+which also built the traced testbench and wrote the trace. The other units
+were measured from that trace by
+
+.. code-block:: sh
+
+   ALY_POWER_SEED=1 ALY_POWER_TRACE=<work>/s1_kb/top.vcd scripts/power.sh <netlists> <folder> <units>
+
+in two runs beside the engine run, the first for the other nine units and
+the second for ``aly_mmse`` alone. ``aly_mmse`` was stopped in the first
+run while Yosys read its netlist, because that read and the OpenSTA run of
+the engine held more than 4 GB together. The unit folders were gathered
+into ``<work>/s1`` and all 11 units printed together by
+
+.. code-block:: sh
+
+   ALY_POWER_SEED=1 ALY_POWER_TRACE=<work>/s1_kb/top.vcd ALY_POWER_REUSE=1 ALY_POWER_JOBS=2 \
+     scripts/power.sh <netlists> <work>/s1
+
+which kept every report. The table gives the power of seed 1 in µW, with
+the total and gate-open fraction of seed 0 from the table above beside it.
+Gate open is the fraction of cycles with a rising edge on the unit's own
+clock, which is what the clock gates let through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - internal
+     - switching
+     - leakage
+     - macros
+     - total
+     - gate open
+     - total, seed 0
+     - gate open, seed 0
+   * - ``aly_cfg``
+     - 1,319.9
+     - 0.8
+     - 2.7
+     - 2,051.1
+     - 3,374.6
+     - 100% (ungated)
+     - 3,374.6
+     - 100% (ungated)
+   * - ``aly_pm``
+     - 199.1
+     - 0.2
+     - 0.8
+     - 0.0
+     - 200.1
+     - 100% (ungated)
+     - 200.0
+     - 100% (ungated)
+   * - ``aly_rd``
+     - 1,997.0
+     - 53.1
+     - 11.5
+     - 12,452.9
+     - 14,514.4
+     - 79.6%
+     - 14,596.6
+     - 79.6%
+   * - ``aly_qr``
+     - 1,081.6
+     - 239.0
+     - 34.2
+     - 18,547.0
+     - 19,901.7
+     - 12.3%
+     - 20,619.7
+     - 12.3%
+   * - ``aly_mmse``
+     - 781.8
+     - 16.9
+     - 63.1
+     - 4,872.8
+     - 5,734.7
+     - 12.2%
+     - 5,736.1
+     - 12.2%
+   * - ``aly_lin``
+     - 257.3
+     - 18.2
+     - 14.0
+     - 0.0
+     - 289.5
+     - 12.1%
+     - 289.6
+     - 12.1%
+   * - ``aly_kb_dispatch``
+     - 1,857.0
+     - 18.8
+     - 4.3
+     - 3,845.0
+     - 5,725.2
+     - 100% (ungated)
+     - 5,725.9
+     - 100% (ungated)
+   * - ``aly_kb``
+     - 3,091.5
+     - 740.9
+     - 59.2
+     - 9,539.1
+     - 13,430.7
+     - 13.3%
+     - 13,549.5
+     - 13.3%
+   * - ``aly_kb_collect``
+     - 582.6
+     - 13.1
+     - 1.2
+     - 0.0
+     - 597.0
+     - 100% (ungated)
+     - 597.1
+     - 100% (ungated)
+   * - ``aly_llr``
+     - 394.3
+     - 92.9
+     - 8.8
+     - 0.0
+     - 495.9
+     - 12.3%
+     - 503.8
+     - 12.3%
+   * - ``aly_wr``
+     - 229.4
+     - 9.9
+     - 5.2
+     - 4,222.4
+     - 4,466.9
+     - 12.4%
+     - 4,471.4
+     - 12.4%
+   * - ``aly_kb_array``, the three K-best tops
+     - 5,531.1
+     - 772.8
+     - 64.7
+     - 13,384.1
+     - 19,752.9
+     -
+     - 19,872.5
+     -
+   * - total of the 11 units
+     - 11,791.5
+     - 1,203.8
+     - 205.0
+     - 55,530.3
+     - 68,730.7
+     -
+     - 69,664.3
+     -
+
+The 11 units draw 68,730.7 µW at G = 12, 933.6 µW less than at G = 2.
+The gate-open fractions agree to the printed 0.1 percentage point, and the
+macro power of every unit agrees to 0.1%. Most of the difference is in
+``aly_qr``, whose internal and switching power fall from 2,023.4 µW to
+1,320.6 µW. The switching power of ``aly_rd`` falls from 87.9 µW to
+53.1 µW and that of the ``aly_kb`` engine from 793.8 µW to 740.9 µW. The
+logic of ``aly_mmse`` draws almost the same at both groupings (799.6 µW and
+798.7 µW of internal and switching power). Seed 1 also draws other data
+than seed 0, so these differences are not due to G alone.
+
+The output check of seed 1 is
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - output bits with the RTL toggle count
+     - output toggles, replay
+     - output toggles, RTL run
+     - difference
+   * - ``aly_cfg``
+     - 2,384 of 2,532
+     - 44,947
+     - 45,026
+     - -0.18%
+   * - ``aly_pm``
+     - 37 of 37
+     - 514,868
+     - 514,868
+     - +0.00%
+   * - ``aly_rd``
+     - 377 of 719
+     - 441,278
+     - 441,462
+     - -0.04%
+   * - ``aly_qr``
+     - 286 of 597
+     - 243,741
+     - 244,104
+     - -0.15%
+   * - ``aly_mmse``
+     - 925 of 1,092
+     - 49,607
+     - 50,509
+     - -1.79%
+   * - ``aly_lin``
+     - 153 of 332
+     - 40,780
+     - 42,684
+     - -4.46%
+   * - ``aly_kb_dispatch``
+     - 595 of 925
+     - 251,539
+     - 251,770
+     - -0.09%
+   * - ``aly_kb``
+     - 522 of 1,111
+     - 1,071,653
+     - 1,072,245
+     - -0.06%
+   * - ``aly_kb_collect``
+     - 1,393 of 1,418
+     - 456,800
+     - 456,817
+     - -0.00%
+   * - ``aly_llr``
+     - 275 of 292
+     - 313,363
+     - 313,377
+     - -0.00%
+   * - ``aly_wr``
+     - 191 of 362
+     - 285,326
+     - 285,301
+     - +0.01%
+
+The differences are of the same kinds as for seed 0. ``aly_kb`` differs
+only on ``kb_coll_list`` (589 of its 1,108 bits, by up to three toggles)
+and ``aly_qr`` only on ``qr_disp_item``. ``qr_disp_ready`` of
+``aly_kb_dispatch`` and ``array_llr_ready`` of ``aly_llr`` again show one
+100 ps pulse each that the RTL run does not (10,082 toggles against 10,080
+and 10,086 against 10,084), and the unused bits of ``lin_disp_item`` differ
+by up to 15 toggles.
