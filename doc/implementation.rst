@@ -3557,3 +3557,115 @@ and ``aly_qr`` only on ``qr_disp_item``. ``qr_disp_ready`` of
 100 ps pulse each that the RTL run does not (10,082 toggles against 10,080
 and 10,086 against 10,084), and the unused bits of ``lin_disp_item`` differ
 by up to 15 toggles.
+
+Spread between seeds at G = 2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Seed 2 runs the same slot as seed 0 at G = 2 with other data, reset length
+and wait states. It was traced with the testbench binary built by the
+seed 1 run above, with the command line that ``scripts/power.sh`` uses,
+and passed with 344,264 checks in 166,763 cycles:
+
+.. code-block:: sh
+
+   <work>/s1_kb/tb/Valy_top +test=power_one_third +seed=2 +trace=<work>/s2/top.vcd \
+     +verilator+rand+reset+2 +verilator+seed+2 > <work>/s2/rtl.log
+   ALY_POWER_SEED=2 ALY_POWER_TRACE=<work>/s2/top.vcd scripts/power.sh <netlists> <work>/s2 \
+     aly_pm aly_cfg aly_kb_collect aly_kb_dispatch aly_wr aly_llr aly_lin aly_rd
+
+Only the eight smaller units were replayed. ``aly_qr``, ``aly_mmse`` and
+the ``aly_kb`` engine were not run for seed 2, for lack of time, so their
+spread between seeds is not known.
+The table gives the power of seed 2 in µW beside the total of seed 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - internal
+     - switching
+     - leakage
+     - macros
+     - total
+     - gate open
+     - total, seed 0
+   * - ``aly_cfg``
+     - 1,319.9
+     - 0.8
+     - 2.7
+     - 2,051.1
+     - 3,374.6
+     - 100% (ungated)
+     - 3,374.6
+   * - ``aly_pm``
+     - 199.1
+     - 0.2
+     - 0.8
+     - 0.0
+     - 200.0
+     - 100% (ungated)
+     - 200.0
+   * - ``aly_rd``
+     - 2,047.8
+     - 89.4
+     - 11.4
+     - 12,453.4
+     - 14,602.0
+     - 79.6%
+     - 14,596.6
+   * - ``aly_lin``
+     - 257.4
+     - 18.2
+     - 14.0
+     - 0.0
+     - 289.7
+     - 12.1%
+     - 289.6
+   * - ``aly_kb_dispatch``
+     - 1,857.6
+     - 19.0
+     - 4.3
+     - 3,845.0
+     - 5,725.8
+     - 100% (ungated)
+     - 5,725.9
+   * - ``aly_kb_collect``
+     - 582.7
+     - 13.1
+     - 1.2
+     - 0.0
+     - 597.0
+     - 100% (ungated)
+     - 597.1
+   * - ``aly_llr``
+     - 398.0
+     - 96.0
+     - 8.6
+     - 0.0
+     - 502.6
+     - 12.3%
+     - 503.8
+   * - ``aly_wr``
+     - 230.5
+     - 10.0
+     - 5.2
+     - 4,231.7
+     - 4,477.4
+     - 12.5%
+     - 4,471.4
+   * - total of the eight units
+     - 6,893.0
+     - 246.7
+     - 48.2
+     - 22,581.2
+     - 29,769.1
+     -
+     - 29,759.0
+
+The eight units draw 29,769.1 µW at seed 2 against 29,759.0 µW at seed 0,
+0.03% more. The largest changes are in ``aly_wr`` (+6.0 µW) and
+``aly_rd`` (+5.4 µW), and no unit moves by more than 0.24% (``aly_llr``,
+-1.2 µW). Every output check passed, with differences of
+the kinds given for seed 0 (``aly_lin`` the largest at -4.18%), and
+``qr_disp_ready`` and ``array_llr_ready`` show the same single 100 ps
+pulse each.

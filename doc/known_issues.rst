@@ -83,7 +83,7 @@ Weaknesses
    * - FIFOs of aly_mmse
      - The large build's column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows (84 macros). Packing the words by the build's lanes took the small build from 74 macros to 14, but it cannot help the large build, whose words already hold every lane.
    * - power activity window
-     - The power figures come from one test, ``power_one_third``, on the netlists of 7316cf3 and the ``aly_kb`` engine netlist of d1f54d0, each seed replayed over its whole test. Seed 0 (G = 2, 166,775 cycles) was traced in the testbench of 7316cf3. Seed 1 (G = 12, 166,765 cycles) was traced in the testbench of db9bba7 and measured with ``ALY_POWER_SEED=1 scripts/power.sh`` on all 11 units (``implementation.rst``, Results at G = 12). No other seed, no DFT-spread job and no other load has been measured, so the spread between seeds is known only from these runs. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
+     - The power figures come from one test, ``power_one_third``, on the netlists of 7316cf3 and the ``aly_kb`` engine netlist of d1f54d0, each seed replayed over its whole test. Seed 0 (G = 2, 166,775 cycles) was traced in the testbench of 7316cf3. Seed 1 (G = 12, 166,765 cycles) was traced in the testbench of db9bba7 and measured with ``ALY_POWER_SEED=1 scripts/power.sh`` on all 11 units (``implementation.rst``, Results at G = 12). Seed 2 (G = 2, 166,763 cycles), traced with the testbench binary of the seed 1 run, was measured on the eight smaller units only. ``aly_qr``, ``aly_mmse`` and the ``aly_kb`` engine were not run for it, for lack of time, so their spread between seeds at one grouping is not known. No other seed, no DFT-spread job and no other load has been measured. The test itself was run only in the testbench built with ``ALY_TRACE=1``.
    * - aly_rd clocked while waiting for credit
      - ``aly_rd`` keeps its gate open while it holds a paced job, so its flops and its eight register-file macros are clocked on 79.6% of the cycles of ``power_one_third``, and it draws 14,596.6 µW of the 69,664.3 µW of the 11 units, the most of any unit after ``aly_qr`` (``implementation.rst``).
    * - power simulation models
