@@ -29,7 +29,7 @@ Targets
    * - target
      - state
    * - 2, two carriers on air at the same time
-     - Reads and input credit are in job order (design-review finding R19). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail: CP-OFDM worst 10,138 and 3,497 cycles beside LTE-A 4 × 1,200 (G = 2 and 12), 42,030 and 32,936 beside NR 1 × 3,240, with DFT-spread worst 16,913, 11,937, 54,947 and 45,874. A second design gave each mode its own credit register and read the two modes in two lanes of ``aly_rd`` that take turns by burst and by channel group. It was built and measured but is not in this RTL, because it broke aborts with both modes in ``aly_mmse`` (``dfts_abort`` and ``dfts_abort_busy`` failed, and one random mixed run never completed its abort). Its best figures, with each carrier credited in its own register, were CP-OFDM worst 5,824, 2,585, 37,233 and 4,038 cycles and DFT-spread worst 20,758, 20,785, 46,420 and 49,522 for seeds 0 to 3, so it also missed target 2 in all four. Seeds 4 to 7 passed with it (seed 6 at 2,959). The remaining misses follow from R20 and R24, and seeds 0, 2 and 3 ask for more than the block's rate (R24). Target 2 with two carriers on air is therefore not met after two attempts.
+     - Reads and input credit are in job order (design-review finding R19). A CP-OFDM job overtakes a DFT-spread job at the merges once the DFT-spread job's input is complete, but when the symbols of an NR and an LTE-A carrier overlap in time, the records of the symbol that ends later cannot be credited before those of the job ahead of it, so both modes can miss target 2. ``dfts_mixed_traffic`` seeds 0 to 3 run this case and fail: CP-OFDM worst 10,144 and 3,490 cycles beside LTE-A 4 × 1,200 (G = 2 and 12), 42,030 and 32,889 beside NR 1 × 3,240, with DFT-spread worst 16,917, 11,920, 54,959 and 45,823 (``.ci/run`` of commit 7030a4d). A second design gave each mode its own credit register and read the two modes in two lanes of ``aly_rd`` that take turns by burst and by channel group. It was built and measured but is not in this RTL, because it broke aborts with both modes in ``aly_mmse`` (``dfts_abort`` and ``dfts_abort_busy`` failed, and one random mixed run never completed its abort). Its best figures, with each carrier credited in its own register, were CP-OFDM worst 5,824, 2,585, 37,233 and 4,038 cycles and DFT-spread worst 20,758, 20,785, 46,420 and 49,522 for seeds 0 to 3, so it also missed target 2 in all four. Seeds 4 to 7 passed with it (seed 6 at 2,959). The remaining misses follow from R20 and R24, and seeds 0, 2 and 3 ask for more than the block's rate (R24). Target 2 with two carriers on air is therefore not met after two attempts.
    * - 2, DFT-spread symbol beside a CP-OFDM carrier
      - A ready DFT-spread symbol waits for at most one CP-OFDM symbol at the merges, which at air rate can be the whole air time of that symbol (R20). An LTE-A 4 × 1,200 symbol can then take about 8,800 + 11,893 cycles, past the 20,000 cycles of target 2 for the DFT-spread mode. Ending a CP-OFDM segment at a channel group would need a result queue per job in ``aly_qr``.
    * - 2, NR 1 × 3,240 DFT-spread beside a full-band CP-OFDM carrier at G = 2
