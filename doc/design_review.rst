@@ -50,7 +50,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - At one-third load, enables driven by a stage's valid stay high nearly all the time when a stage holds several interleaved vectors.
      - high
      - Registers load per vector slot, only when that vector's result returns, and target 4 counts flop-weighted effective enables.
-     - perf_target4 at the one-third load of ``units/aly_pm.rst``, from the activity counters in the aly_kb, aly_qr and aly_idft checkers (CP-OFDM: aly_kb 3.8%, aly_qr 8.9% at G = 2; DFT-spread: aly_idft 27.0%, aly_qr 1.0%)
+     - perf_target4 at the one-third load of ``units/aly_pm.rst``, from the activity counters in the aly_kb, aly_qr and aly_idft checkers (CP-OFDM: aly_kb 3.8%, aly_qr 8.9% at G = 2; DFT-spread: aly_idft 27.0%, aly_qr 0.9%)
    * - R7
      - aly_qr sized for an 8 × 4 matrix takes 8 to 9 cycles for the augmented 12 × 4, so G = 2 needs 4.0 to 4.5 cycles per RE.
      - high

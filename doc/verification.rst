@@ -319,8 +319,8 @@ feeds one engine and the other stays gated. All four runs pass.
      - 42,164
      - 8.9%
      - 2.2%
-     - 1.0%
-     - 1.0%
+     - 0.9%
+     - 0.9%
      - 40%
    * - ``aly_idft``
      - 12,072
@@ -1960,8 +1960,8 @@ pm_quiesce`` and ``dv/tb/top/run_tests.sh large perf_target1_k16_auto``.
    * - quiesce of a busy engine at K = 16 under traffic, the same
      - 436 to 563 cycles, most of it the drain of the engine's last vectors
    * - target 1 at K = 16 with ENGINE_MODE 0 (``perf_target1_k16_auto``, G = 2)
-     - 160,002 cycles against 166,500, against 157,971 with both engines
-       forced
+     - 160,070 cycles against 166,500, against 158,036 with both engines
+       forced (``.ci/run`` of commit 7030a4d)
 
 DFT-spread tests
 ~~~~~~~~~~~~~~~~
