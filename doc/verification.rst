@@ -5262,6 +5262,17 @@ M07 take the times above. Shared by 2 cores that never idle, this is 81 to
 proofs and the package installation come on top, so ``.ci/run`` is expected
 to take about 90 to 100 minutes on 2 cores.
 
+The ``.ci/run`` of commit 7030a4d, which holds these cuts and the
+corrected ``aly_wr`` lemma, was then measured in a fresh clone with an
+empty HOME, pinned to 2 cores of the 6-core machine (``taskset -c 0,1``,
+so ``nproc`` gave 2) while every other process was kept on the other four
+cores. It passed in 85 minutes 23 seconds (5,123 s): 3,796 s for ``make
+test`` (465 jobs, 7,200 processor seconds in the pool)
+with 272 s of lint and elaboration beside it, 3 s for coverage, 269 s for
+the proofs (8 of 8 passed) and 1,045 s for the 30 mutants (2,042
+processor seconds, 26 killed, 3 proved equivalent, 1 waived). Every run matched the model except the five
+listed known failures of ``dfts_mixed_traffic``.
+
 An earlier full ``.ci/run`` (commit d906dc0, before the pool) took 55
 minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
 first 29 minutes: 233 s for lint and elaboration, 1,704 s for ``make test``
