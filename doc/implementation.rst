@@ -2517,6 +2517,23 @@ started with at least 8 GB of memory available and under a limit of
      - pass
      - ``b686570``
      - ``scripts/pnr.sh large <work> aly_pm``
+   * - ``aly_pm``
+     - small
+     - 5,421
+     - 661
+     - 41.9%
+     - 5,653
+     - 0
+     - 0
+     - +91
+     - +26
+     - +207
+     - +7.4
+     - 58
+     - 3.4
+     - pass
+     - ``db9bba7``
+     - ``scripts/pnr.sh small <work> aly_pm``
 
 The large ``aly_pm`` routes every net with no DRC violation and meets
 setup and hold at both corners, so it passes. It ran in one work folder in
@@ -2539,24 +2556,144 @@ for 70 ps after the unit's own edge at the fast corner, and the same
 outputs give the worst hold slack (+8.9 ps). The detailed router needed
 four iterations (1,479, 120, 41 and 0 violations) and 61 minutes.
 
-The small ``aly_pm`` was started by ``scripts/pnr.sh`` on commit
-``b686570`` and stopped by hand in the second iteration of detailed route,
-when the time for runs ended, so it has no row in the table. Its 458
-registers see 181.6 to 192.0 ps of insertion delay at the slow corner
-after CTS, and the reference register 186.8 ps (96.9 ps at the fast
-corner). The repairs after CTS and after global route found no setup
-violation, and added 7 and 1 hold buffers, the worst hold path ending at
-``pm_cfg_gate_open[7]``. The steps through global route took 26 minutes.
-The detailed router ended its first iteration after 7 minutes with 1,306
-violations, at 2.07 GB (0.54 GB before routing, 1.05 GB at 10% and 1.63 GB
-at 50%), and had reached 70% of the second (736 violations) after 33
-minutes when it was stopped at 15:15 UTC.
+The small ``aly_pm`` was run again on commit ``db9bba7``
+(``NUM_CORES=2 ALY_PNR_MEMORY_KB=5000000 nice -n 10 scripts/pnr.sh small
+<work> aly_pm``, from 16:16 to 17:16 UTC at a load average near 12). Its
+RTL, ``syn/constraint.sdc`` and ``syn/clock_reference.tcl`` are those of
+``b686570``, and ``syn/config.mk`` differs only in a setting for the large
+``aly_mmse``. It routes every net with no DRC violation and meets setup
+and hold at both corners, so it passes. The logs of detailed placement,
+CTS and global route are those of the stopped run on ``b686570`` but for
+run times and paths. The 458 registers see 181.6 to 192.0 ps of insertion
+delay at the slow corner and the reference register 186.8 ps (96.9 ps at
+the fast corner), and the repairs after CTS and global route found no
+setup violation and added 7 and 1 hold buffers. The worst setup path is
+again a ``unit_gate_open`` output (+91.2 ps), and the worst hold path at
+the fast corner ends at ``pm_cfg_gate_open[4]`` (+7.4 ps).
+
+The detailed router left 1,306, 109 and 48 violations after its three
+optimization iterations, 4 after the guide-tile iterations (one M2
+end-of-line and three M2 end-of-line keep-out) and none after the
+stubborn-tile iteration, in 40 minutes. The large ``aly_pm`` of
+``b686570`` went through the same course (1,479, 120, 41 and 0). The
+736 violations seen when the earlier run was stopped were the count at
+70% of the second iteration, after two of its four batches, and this run
+passed the same count at the same point. That run was slow, not failing.
+It spent 27 minutes between 30% and 40% of the second iteration, where
+this run spent 1.5 minutes. The cause of that delay was not found, and
+the load on the machine at that time was not recorded. Because the
+routing did not fail, ``syn/config.mk`` and ``syn/constraint.sdc`` were
+left unchanged.
 
 On commit ``e8ae259``, with the port delays referred to the ideal edge, the
 large ``aly_pm`` routed with no violation and met hold, but missed setup at the
 slow corner by 16.6 ps on these outputs (−39.9 ps after CTS), because the
 launching flop saw 164 ps of insertion delay and the port delay none. That
 run had 6,605 cells, 787 µm² and 43.6% utilization, and took 68 minutes.
+
+Placement results
+~~~~~~~~~~~~~~~~~
+
+The small build's ``aly_wr`` and ``aly_llr`` were run to detailed
+placement on commit ``db9bba7``, one at a time in one work folder, with
+the command below, which also names ``aly_lin`` and ``aly_rd`` (see the
+end of this section). Their RTL is that of ``e8ae259``, the
+commit of their synthesis rows. Each unit is timed at both corners with
+ideal clocks, on wires estimated from the placement, and before any hold
+repair. Cells, area and utilization are counted as in the routed table.
+The flow time is the sum of the flow's steps from synthesis to detailed
+placement, and the peak memory is the largest peak resident memory of one
+step.
+
+.. code-block:: sh
+
+   ALY_PNR_STAGE=place NUM_CORES=2 ALY_PNR_MEMORY_KB=5000000 nice -n 10 \
+     scripts/pnr.sh small <work> aly_wr aly_llr aly_lin aly_rd
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - area (µm²)
+     - utilization
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - flow time (min)
+     - peak memory (GB)
+     - netlist reset
+     - commit
+     - command
+   * - ``aly_wr``
+     - small
+     - 31,518
+     - 5,222
+     - 40.7%
+     - −78
+     - +43
+     - +2.8
+     - −14
+     - 26
+     - 0.9
+     - pass
+     - ``db9bba7``
+     - ``ALY_PNR_STAGE=place scripts/pnr.sh small <work> aly_wr``
+   * - ``aly_llr``
+     - small
+     - 58,951
+     - 7,500
+     - 39.5%
+     - −51
+     - +46
+     - +80
+     - −14
+     - 46
+     - 1.2
+     - pass
+     - ``db9bba7``
+     - ``ALY_PNR_STAGE=place scripts/pnr.sh small <work> aly_llr``
+
+``aly_wr`` misses setup at the slow corner on two outputs, so it fails.
+``m_axi_bready`` misses by 78.3 ps on a path from the ``gate_open`` input
+through one AND gate (``aly_wr_issue``). With 400 ps of input delay on
+``gate_open`` and the default 2,400 ps of output delay on
+``m_axi_bready``, the path has 100 ps after the setup uncertainty, and
+the input and output buffers that the flow places on every port take
+99.8 ps of it (38.4 ps and 61.4 ps). ``busy`` misses its 2,200 ps output
+budget by 46.8 ps, on a path of twelve cells from ``u_packer1/mark_q``
+that includes a buffer from placement (40.0 ps) and the output buffer
+(31.0 ps). The synthesized netlist, which has no port buffers, met the
+clock by +70.0 ps. At the fast corner the same ``m_axi_bready`` path
+meets setup by 2.8 ps. The worst hold slack before repair is −14.2 ps at
+the fast corner, at a read address of a ``fakeregfile_32x46`` macro, whose
+Liberty model asks for 50 ps of hold.
+
+``aly_llr`` misses setup at the slow corner by 51.2 ps on one path, so
+it fails. The path runs from the ``llr_wr_ready`` input through two gates
+to the ``array_llr_ready`` output, whose budget pair (900 ps in, 1,800 ps
+out) leaves it 200 ps after the setup uncertainty. The port buffers take
+71.2 ps of it and a buffer from placement 45.0 ps. The synthesized netlist
+met the clock by +77.5 ps. The worst hold slack before repair is −14.0 ps
+at the fast corner, on ``llr_wr_item`` outputs that leave a flop through
+the output buffer alone and must hold for 70 ps.
+
+In both units the failing paths end at an output port, after a path
+from an input port or a long decode, and each carries port buffers that
+synthesis did not see. Paths from flop to flop keep a wide margin at the
+slow corner (+1,392.8 ps in ``aly_wr`` and +974.6 ps in ``aly_llr``, from
+``report_checks`` on the placed database). ``syn/constraint.sdc`` was left
+unchanged, because its budgets are shared by the units on both sides of
+each boundary.
+
+``aly_wr`` ran from 17:16 to 17:44 UTC and ``aly_llr`` from 17:44 to
+18:32 UTC at a load average near 11, and both took their peak memory in
+global placement. ``aly_lin`` was started next, at 18:32 UTC. Its synthesis
+took 16 minutes (85,336 cells), and it was stopped by hand at 18:59 UTC
+in global placement, when the time for runs ended, so it has no row.
+``aly_rd`` was not started.
 
 Router memory
 ~~~~~~~~~~~~~
@@ -2612,6 +2749,17 @@ and the ``aly_cfg`` run of ``d30ff0d`` at 20%. The ``aly_pm`` run of
      - 1.74
      - 1.74
      - 1.67
+   * - ``aly_pm``
+     - small
+     - ``db9bba7``
+     - 5,789
+     - 121 (25 to 36)
+     - 0.52
+     - 1.05
+     - 1.43
+     - 1.51
+     - 1.57
+     - 1.63
    * - ``aly_cfg``
      - large
      - ``d30ff0d``
@@ -2650,6 +2798,12 @@ however they are spread, so ``syn/config.mk`` has no setting of its own
 for ``aly_cfg``. To route it you need about 4 GB free for the router on
 top of the rest of the flow, and more if violations remain late.
 
+The small ``aly_pm`` of ``db9bba7`` peaked at 2.07 GB in its first
+iteration and 2.34 GB in its second. Its stubborn-tile iteration started
+at 1.83 GB with four M2 violations left and took the router to 3.46 GB,
+about 0.41 GB for every violation box. The Results table gives the same
+peak as 3.4 GB, because the flow counts it in units of 1,024 MB.
+
 The first-iteration peak comes to 0.32 to 0.36 MB per cell of the synthesized netlist
 (2.07 GB at 80% of the first iteration for the 5,805 cells of ``aly_pm``
 in its ``d30ff0d`` run, and about 4.0 GB expected for the 12,584 of
@@ -2667,10 +2821,11 @@ The units below have not been routed. Their best figure is the
 worst setup slack of synthesis at the slow corner, with ideal clocks. The
 figures of commit ``e8ae259`` come from ``scripts/synth.sh <build> <work>
 <unit>`` with the current SDC, and the others from the synthesis results
-table above, on the commits and SDC stated there. No placement-stage
-timing was run for any of them (``ALY_PNR_STAGE=place``), because one flow
-run at a time was allowed on the shared machine and the two ``aly_pm``
-runs took the time available.
+table above, on the commits and SDC stated there. The small build's
+``aly_wr`` and ``aly_llr`` were also placed and timed with
+``ALY_PNR_STAGE=place`` (Placement results). No other unit finished
+placement, because one flow run at a time was allowed on the shared
+machine and the time for runs ended.
 
 .. list-table::
    :header-rows: 1
@@ -2752,13 +2907,6 @@ runs took the time available.
      - 462 per engine
      - earlier, see the synthesis table
      - router expected past the memory of this machine, and misses the clock
-   * - ``aly_pm``
-     - small
-     - 5,010
-     - +87.2
-     - 1.7
-     - ``e8ae259``
-     - stopped in detailed route on ``b686570``, for lack of time (see Results)
    * - ``aly_cfg``
      - small
      - 12,479

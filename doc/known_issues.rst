@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` of the same commit met setup after CTS and after global route, but it was still in the second iteration of detailed route (1,306 violations after the first) when the time for runs ended, and it was stopped there, so it has no routed figures. ``aly_cfg`` of either build was not run, because the two ``aly_pm`` runs took the time available on the shared machine (the large one waited 17 minutes for 8 GB of free memory and took 128 minutes of flow time). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` is expected near 4 GB in its first iteration. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing (``ALY_PNR_STAGE=place``) of the small ``aly_llr``, ``aly_lin``, ``aly_rd`` and ``aly_wr`` was not run, for the same lack of time. The glue of ``aly_top`` is not routed.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners on commit ``db9bba7`` (+91.2 ps setup and +7.4 ps hold worst), after an earlier run on ``b686570`` had been stopped in the second iteration of detailed route for lack of time. ``aly_cfg`` of either build was not run, because the two ``aly_pm`` runs took the time available on the shared machine (the large one waited 17 minutes for 8 GB of free memory and took 128 minutes of flow time). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` is expected near 4 GB in its first iteration. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. The small ``aly_wr`` and ``aly_llr`` were taken to detailed placement only (see placement timing of the small units, under Targets). The glue of ``aly_top`` is not routed.
    * - netlist checks
      - The synthesized netlists of this RTL leave reset from X in Icarus with every control output known, for all 11 units of the small build and 11 of the 13 units of the large build, the large engine of 1.13 million cells included (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr`` was not checked, because its netlist of e8ae259 was not kept and its synthesis on 7316cf3 was stopped unfinished after 199 minutes to free the cores. The check would take about 11 GB. The large ``aly_mmse`` has no netlist. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
@@ -38,6 +38,8 @@ Targets
      - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
      - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and e8ae259 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` and ``aly_qr`` netlists, although its 122 connections among the other units fit (worst 1,474.5 ps). The build is synthesized unit by unit, not as one netlist.
+   * - placement timing of the small units
+     - Taken to detailed placement on commit ``db9bba7`` (``ALY_PNR_STAGE=place``, ideal clocks, wires estimated from the placement), the small build's ``aly_wr`` misses setup at the slow corner by 78.3 ps and ``aly_llr`` by 51.2 ps, where their synthesized netlists met it (``implementation.rst``, Placement results). Every failing path ends at an output port, and the buffers that the flow places on the ports take 31 to 100 ps of its budget. The failing paths are ``gate_open`` to ``m_axi_bready`` (400 ps in and the default 2,400 ps out, which leave 100 ps) and the ``busy`` decode in ``aly_wr``, and ``llr_wr_ready`` to ``array_llr_ready`` in ``aly_llr``. ``syn/constraint.sdc`` was not changed, so the budgets of these ports still count no port buffer. ``aly_lin`` was stopped unfinished and ``aly_rd`` was not started, for lack of time. No unit was taken past placement, so these figures carry neither the clock tree nor routed wires.
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
@@ -127,7 +129,7 @@ Weaknesses
    * - control outputs of the netlist check
      - The reset check judges an output as control by its name (``valid``, ``ready``, ``busy``, ``irq_`` and the other patterns of ``implementation.rst``). An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown. None of the checked units left such an output unknown.
    * - place-and-route verdict script
-     - ``scripts/pnr_table.py`` has read the reports of routed units with no violation left only (the large ``aly_pm`` of ``e8ae259`` and of ``b686570``). A unit with violations left was checked on a made-up set of reports only, with three entries in ``5_route_drc.rpt``, the same count as the router's last line and a negative setup slack, on which it failed the unit and still wrote its row. On the same reports it also stopped with an error when the two counts differed, when a report or a step log was missing and when a figure line did not parse. The placement stage was tried on the placed large ``aly_pm`` of ``b686570`` alone (``scripts/pnr_report.tcl`` with ``ALY_PNR_STAGE=place`` on its ``3_place.odb``, +99.3 ps setup at the slow corner and −7.9 ps hold at the fast corner before hold repair), not through a whole ``ALY_PNR_STAGE=place`` run of ``scripts/pnr.sh``.
+     - ``scripts/pnr_table.py`` has read the reports of routed units with no violation left only (the large ``aly_pm`` of ``e8ae259`` and of ``b686570``, and the small ``aly_pm`` of ``db9bba7``). A unit with violations left was checked on a made-up set of reports only, with three entries in ``5_route_drc.rpt``, the same count as the router's last line and a negative setup slack, on which it failed the unit and still wrote its row. On the same reports it also stopped with an error when the two counts differed, when a report or a step log was missing and when a figure line did not parse. Its placement stage has read the reports of two whole ``ALY_PNR_STAGE=place`` runs of ``scripts/pnr.sh``, the small ``aly_wr`` and ``aly_llr`` of ``db9bba7``, and failed both on their slow-corner setup slack. Their area, flow time and peak memory agree with the flow's step logs. On a copy of the ``aly_wr`` reports it stopped with an error when the figures file, a step log or the reset check log was missing, when a figure line did not parse or was left out, and when a step log had no elapsed time. With the slow-corner setup slack made positive it passed the unit although the fast-corner hold slack was still negative, as intended for a placed unit.
    * - clock reference of the unit runs
      - After CTS each unit is timed with its port delays referred to the clock at its median register, which assumes that the tree of ``aly_top`` gives the registers of every unit the same insertion delay. That tree has not been built, so the assumption is not checked, and the skew of the gated clocks of ``aly_pm`` (``unit_clk``) against the ungated clock is not part of any unit run. Skew inside a unit is timed (161.4 to 176.9 ps of insertion delay at the slow corner in the large ``aly_pm``). Because output hold is also counted from the unit's own edge, short output paths take hold buffers, such as the 43 ps (slow corner) on each ``unit_gate_open`` output of the large ``aly_pm``.
    * - router memory of aly_cfg
