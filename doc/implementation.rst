@@ -2464,7 +2464,7 @@ should.
 Results
 ~~~~~~~
 
-The runs below are of commit ``b686570``, whose ``syn/constraint.sdc``,
+The ``aly_pm`` runs below are of commit ``b686570``, whose ``syn/constraint.sdc``,
 ``syn/config.mk`` and ``syn/clock_reference.tcl`` refer the port delays to
 the unit's own clock tree after CTS (see Clock reference). Its RTL is that
 of commit ``e8ae259``. The flow synthesized each unit in the first steps
@@ -2517,6 +2517,23 @@ started with at least 8 GB of memory available and under a limit of
      - pass
      - ``b686570``
      - ``scripts/pnr.sh large <work> aly_pm``
+   * - ``aly_cfg``
+     - small
+     - 19,452
+     - 3,290
+     - 48.7%
+     - 19,458
+     - 0
+     - 0
+     - +3.5
+     - +27
+     - +56
+     - +0.1
+     - 170
+     - 5.9
+     - pass
+     - ``db9bba7``
+     - ``scripts/pnr.sh small <work> aly_cfg``
 
 The large ``aly_pm`` routes every net with no DRC violation and meets
 setup and hold at both corners, so it passes. It ran in one work folder in
@@ -2552,6 +2569,31 @@ violations, at 2.07 GB (0.54 GB before routing, 1.05 GB at 10% and 1.63 GB
 at 50%), and had reached 70% of the second (736 violations) after 33
 minutes when it was stopped at 15:15 UTC.
 
+The small ``aly_cfg`` was run on commit ``db9bba7`` under the same limit,
+on two cores with ``nice -n 10``, while one other flow and several
+simulation jobs ran beside it (load average near 12). Its ``syn/`` files
+differ from those of ``b686570`` only in a setting of the large
+``aly_mmse``, and its RTL is that of ``e8ae259`` (12,479 synthesized
+cells, as in synthesis). It routes every net with no DRC violation and
+meets setup and hold at both corners, so it passes, though by little. The
+worst setup path (+3.5 ps at the slow corner) runs from the ``rst_n`` input
+through the AND gate to ``s_axil_arready``, which ``aly_cfg`` gates with
+reset. The worst hold path (+0.1 ps at the fast corner) ends at the data
+pins of a register-file macro of the job ring, whose single Liberty view is
+used at both corners.
+
+After CTS the 3,212 registers see 218.8 to 275.2 ps of insertion delay at
+the slow corner, and the reference register 253.3 ps (151.6 ps at the fast
+corner). The repair after CTS found no setup violation and 2,486 hold
+endpoints, and added 771 hold buffers. Global route left no overflow, and
+its repair added 5 more hold buffers. Pin access took 23 minutes in global
+route and 19 minutes again at the start of detailed route, out of
+26 minutes and 131 minutes for the two steps. The detailed router needed
+seven iterations (3,665, 332, 160, 8, 3, 3 and 0 violations). The first
+two took 36 and 43 minutes, and the last three violations (two M1 and one
+M3 spacing) took the guide-tile iterations and one stubborn-tile iteration
+of about 12 minutes. The router's memory is in Router memory.
+
 On commit ``e8ae259``, with the port delays referred to the ideal edge, the
 large ``aly_pm`` routed with no violation and met hold, but missed setup at the
 slow corner by 16.6 ps on these outputs (−39.9 ps after CTS), because the
@@ -2574,7 +2616,8 @@ The traces below show this. The figures are the resident memory that the
 router prints at every tenth of its first iteration (``5_2_route.log``).
 The ``aly_pm`` run of ``e8ae259`` was stopped by the memory guard at 50%,
 and the ``aly_cfg`` run of ``d30ff0d`` at 20%. The ``aly_pm`` run of
-``b686570`` has the same die.
+``b686570`` has the same die. The small ``aly_cfg`` of ``db9bba7`` ran to
+the end.
 
 .. list-table::
    :header-rows: 1
@@ -2623,11 +2666,27 @@ and the ``aly_cfg`` run of ``d30ff0d`` at 20%. The ``aly_pm`` run of
      - stopped
      - stopped
      - stopped
+   * - ``aly_cfg``
+     - small
+     - ``db9bba7``
+     - 20,435
+     - 441 (110)
+     - 0.88
+     - 1.77
+     - 3.51
+     - 4.44
+     - 4.46
+     - 4.57
 
 Up to 20% the router grew by 37 MB for every finished worker of ``aly_pm``
-and by 29 MB for every one of ``aly_cfg``. The router of ``aly_cfg`` is
-therefore expected to level off near 4.0 GB (0.81 GB and 110 workers of
-29 MB) in its first iteration, under the 7,000,000 kB limit of a run.
+and by 29 to 30 MB for every one of ``aly_cfg``. The small ``aly_cfg`` did
+not level off after the first quarter, though. It reached 4.44 GB at 30%,
+then grew more slowly to 4.74 GB at 60% and 5.22 GB at the end of the
+first iteration, for which the router gave a peak of 5.58 GB. The second
+iteration peaked at 6.03 GB, and the step as a whole at 6,176,072 kB
+resident and 6,415,732 kB virtual (``VmPeak``), 0.58 GB under the limit.
+Later iterations stayed between 5.4 and 5.8 GB, the stubborn-tile
+iteration with three violation boxes included.
 
 In the ``e8ae259`` run the peak of ``aly_pm`` came later, in the
 stubborn-tile iterations that repair the last four violations (M2
@@ -2636,26 +2695,29 @@ the box around every violation nine times, with three costs for design
 rules and three for markers, and keep all nine workers until the batch
 ends. The router reached 3.59 GB there, against 1.77 GB in the first
 iteration, so this part grows by about 0.45 GB for every violation box
-left, whatever the size of the die. Whether ``aly_cfg`` stays under the
-limit therefore depends on how many violations reach these iterations.
+left, whatever the size of the die. This did not show in the small ``aly_cfg``, whose three boxes took its
+router from 5.43 GB to 5.59 GB.
 The ``b686570`` run of ``aly_pm`` left no violation for these iterations
 (1,479, 120, 41 and 0 after its four iterations), and its router peaked at
 2.45 GB in the second iteration, 2.51 GB for the whole step. The first
-attempt at ``aly_cfg``, on an earlier commit whose logs were not kept, met a 6,000,000 kB limit in its second iteration. The limit is set
+attempt at ``aly_cfg``, on an earlier commit whose logs were not kept, met a 6,000,000 kB limit in its second iteration,
+which agrees with the 6.4 GB of virtual memory of the small ``aly_cfg``
+there. The limit is set
 with ``ulimit -v`` and so counts virtual memory, but the virtual size of
 the ``aly_pm`` router stayed within 0.25 GB of its resident size. A larger
 die, a lower utilization or a wider pin spacing would not lower the
 first-iteration peak, because a batch holds a quarter of the instances
 however they are spread, so ``syn/config.mk`` has no setting of its own
-for ``aly_cfg``. To route it you need about 4 GB free for the router on
-top of the rest of the flow, and more if violations remain late.
+for ``aly_cfg``. To route it you need about 6.5 GB free for the router.
 
 The first-iteration peak comes to 0.32 to 0.36 MB per cell of the synthesized netlist
-(2.07 GB at 80% of the first iteration for the 5,805 cells of ``aly_pm``
-in its ``d30ff0d`` run, and about 4.0 GB expected for the 12,584 of
-``aly_cfg``), because placement adds tap cells, buffers and
-hold cells to them. The router estimate in the table below applies
-0.35 MB per cell and leaves out the late iterations. By that rate every unit from ``aly_wr`` up needs more
+in ``aly_pm`` (2.07 GB at 80% of the first iteration for its 5,805 cells
+in the ``d30ff0d`` run), because placement adds tap cells, buffers and
+hold cells to them. The small ``aly_cfg`` took 0.45 MB per synthesized
+cell in its first iteration (5.58 GB for 12,479 cells) and 0.48 MB over
+the whole step. The router estimate in the table below applies
+0.35 MB per cell and leaves out the late iterations, so it is low by at
+least a quarter. By that rate every unit from ``aly_wr`` up needs more
 than the 7,000,000 kB that one run may take here, and every unit from the
 small build's ``aly_llr`` (about 21 GB) up comes near or past the 24 GB of
 the machine.
@@ -2670,7 +2732,7 @@ figures of commit ``e8ae259`` come from ``scripts/synth.sh <build> <work>
 table above, on the commits and SDC stated there. No placement-stage
 timing was run for any of them (``ALY_PNR_STAGE=place``), because one flow
 run at a time was allowed on the shared machine and the two ``aly_pm``
-runs took the time available.
+runs and the small ``aly_cfg`` took the time available.
 
 .. list-table::
    :header-rows: 1
@@ -2688,7 +2750,7 @@ runs took the time available.
      - +1,444
      - 4.3
      - earlier, see the synthesis table
-     - not run on ``e8ae259`` or ``b686570``, for lack of time behind ``aly_pm``
+     - not run on ``e8ae259``, ``b686570`` or ``db9bba7``, for lack of time behind ``aly_pm`` and the small ``aly_cfg`` (170 minutes of flow time)
    * - ``aly_wr``
      - large
      - 26,633
@@ -2759,13 +2821,6 @@ runs took the time available.
      - 1.7
      - ``e8ae259``
      - stopped in detailed route on ``b686570``, for lack of time (see Results)
-   * - ``aly_cfg``
-     - small
-     - 12,479
-     - +74.9
-     - 4.3
-     - ``e8ae259``
-     - not run, for lack of time
    * - ``aly_wr``
      - small
      - 30,012

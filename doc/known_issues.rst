@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` of the same commit met setup after CTS and after global route, but it was still in the second iteration of detailed route (1,306 violations after the first) when the time for runs ended, and it was stopped there, so it has no routed figures. ``aly_cfg`` of either build was not run, because the two ``aly_pm`` runs took the time available on the shared machine (the large one waited 17 minutes for 8 GB of free memory and took 128 minutes of flow time). The detailed router keeps a quarter of the die's workers in memory until their batch ends, so its first-iteration peak grows with the cells of the unit, by about 0.35 MB per synthesized cell, and its stubborn-tile iterations add about 0.45 GB for every violation box left (``implementation.rst``, Router memory). ``aly_cfg`` is expected near 4 GB in its first iteration. ``aly_wr`` (about 9 to 10 GB) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing (``ALY_PNR_STAGE=place``) of the small ``aly_llr``, ``aly_lin``, ``aly_rd`` and ``aly_wr`` was not run, for the same lack of time. The glue of ``aly_top`` is not routed.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` of the same commit met setup after CTS and after global route, but it was still in the second iteration of detailed route (1,306 violations after the first) when the time for runs ended, and it was stopped there, so it has no routed figures. On commit ``db9bba7`` the small build's ``aly_cfg`` routes with no DRC violation and meets setup and hold at both corners, by +3.5 ps of setup at the slow corner (``rst_n`` to ``s_axil_arready``) and +0.1 ps of hold at the fast corner (a register-file macro of the job ring), in 170 minutes of flow time with a router peak of 6,176,072 kB resident and 6,415,732 kB virtual. The large build's ``aly_cfg`` was not run on this or any earlier commit with logs, because the ``aly_pm`` runs and the small ``aly_cfg`` took the time available on the shared machine, one flow run at a time. The detailed router's first-iteration peak grows with the cells of the unit, by 0.32 to 0.36 MB per synthesized cell in ``aly_pm`` and 0.45 MB in the small ``aly_cfg``, whose router grew again in its second iteration (``implementation.rst``, Router memory). ``aly_wr`` (about 9 to 10 GB at 0.35 MB per cell, more at the rate of ``aly_cfg``) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. Placement-stage timing (``ALY_PNR_STAGE=place``) of the small ``aly_llr``, ``aly_lin``, ``aly_rd`` and ``aly_wr`` was not run, for the same lack of time. The glue of ``aly_top`` is not routed.
    * - netlist checks
      - The synthesized netlists of this RTL leave reset from X in Icarus with every control output known, for all 11 units of the small build and 11 of the 13 units of the large build, the large engine of 1.13 million cells included (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr`` was not checked, because its netlist of e8ae259 was not kept and its synthesis on 7316cf3 was stopped unfinished after 199 minutes to free the cores. The check would take about 11 GB. The large ``aly_mmse`` has no netlist. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
@@ -131,7 +131,7 @@ Weaknesses
    * - clock reference of the unit runs
      - After CTS each unit is timed with its port delays referred to the clock at its median register, which assumes that the tree of ``aly_top`` gives the registers of every unit the same insertion delay. That tree has not been built, so the assumption is not checked, and the skew of the gated clocks of ``aly_pm`` (``unit_clk``) against the ungated clock is not part of any unit run. Skew inside a unit is timed (161.4 to 176.9 ps of insertion delay at the slow corner in the large ``aly_pm``). Because output hold is also counted from the unit's own edge, short output paths take hold buffers, such as the 43 ps (slow corner) on each ``unit_gate_open`` output of the large ``aly_pm``.
    * - router memory of aly_cfg
-     - The router trace of ``aly_cfg`` in ``implementation.rst`` comes from a ``d30ff0d`` run with 600 ps of output delay, stopped at 20% of its first iteration. Its first-iteration peak of about 4.0 GB is extrapolated, and its late iterations have not been seen. It was not run on ``b686570``, for lack of time.
+     - The small ``aly_cfg`` of ``db9bba7`` routed under the 7,000,000 kB limit of a run with 0.58 GB to spare (6,415,732 kB of virtual memory at its peak, in the second iteration of detailed route). Its first iteration peaked at 5.58 GB, against the 4.0 GB extrapolated from the stopped ``d30ff0d`` run of the large ``aly_cfg``, so the router estimates of the units not run (``implementation.rst``, Not run) are low by at least a quarter. The large ``aly_cfg`` has about as many cells (12,482 against 12,479) and is expected near the same peak, but it has not been run, for lack of time. Pin access runs twice in the stock flow, once in global route and again in detailed route, and took 23 and 19 minutes of the 170 minutes of the small ``aly_cfg``.
    * - area waste not removed in aly_qr and aly_mmse
      - The area account (``implementation.rst``, Area account) found waste in the K-best level stages, and three changes in the RTL since commit d1f54d0 take 16.4% of the cells from the large engine (1,354,657 to 1,132,327) and 13.7% from the small one, with bit-exact lists and unchanged rate. The account also lists squarers for 40 norms in ``aly_qr`` and 20 squared magnitudes in ``aly_mmse``, and the ``qr_meta_t`` FIFO of every QR step, which carries every row of R for four layers even in the small build (14,238 cells per step), none of them changed. The large build's mapped figures per submodule of ``aly_qr`` and ``aly_mmse`` are missing, because the large ``aly_mmse`` has never finished synthesis and the large ``aly_qr`` netlist of e8ae259 was not kept.
    * - aly_qr pass-through of jobs without QR
