@@ -639,8 +639,11 @@ commits, and the only change to ``syn/config.mk`` in between concerned the
 large ``aly_mmse``, which has no netlist, so the figures hold for the
 current RTL. Every unit of 7316cf3 gave the same cells, area and slack as
 its run on commit e8ae259 with the current SDC, except the large
-``aly_qr``, whose run was stopped (below). Its row is that of commit
-e8ae259, whose ``aly_qr`` RTL is the current one.
+``aly_qr``, whose run on 7316cf3 was stopped (below). The large ``aly_qr``
+was synthesized again from commit db9bba7, whose ``aly_qr`` RTL is that of
+e8ae259, alone on two cores beside layout and simulation work. It gave the
+cells, area, flop bits, macros, multipliers and slack of its e8ae259 run
+in 174 minutes, against 181.
 
 .. list-table::
    :header-rows: 1
@@ -743,7 +746,7 @@ e8ae259, whose ``aly_qr`` RTL is the current one.
      - 71
      - 276
      - +49.8
-     - 181
+     - 174
    * - ``aly_kb_dispatch``
      - large
      - 24,589
@@ -881,8 +884,9 @@ minutes in ABC on the apply stage (``aly_mmse_apply``, one module of about
 out of memory. Its run on older RTL met the clock with +240 ps and the
 earlier SDC. The large ``aly_qr`` of 7316cf3 was stopped after 199 minutes
 in ABC on the update stage of its step 0, the twelfth of its kept
-submodules, to free the cores for other work, so its row is that of
-e8ae259. ``known_issues.rst`` lists both.
+submodules, to free the cores for other work. Its run on db9bba7 finished
+and gave the same figures as e8ae259. ``known_issues.rst`` lists the
+large ``aly_mmse``.
 
 Three units first missed on ports that the SDC still budgeted as
 registered: the large ``aly_qr`` on ``busy`` (−172.6 ps) and on
@@ -2355,6 +2359,14 @@ and memory is the peak resident memory of the check.
      - pass
      - 832
      - 10.89
+   * - ``aly_qr``
+     - large
+     - 1,095,805
+     - 4
+     - ``qr_disp_item``
+     - pass
+     - 287
+     - 10.88
    * - ``aly_pm``
      - small
      - 5,010
@@ -2443,21 +2455,21 @@ and memory is the peak resident memory of the check.
      - pass
      - 119
      - 3.67
-   * - ``aly_qr``, ``aly_mmse``
+   * - ``aly_mmse``
      - large
      - no netlist
      -
      -
      - not checked
      -
-     - about 11 to 13 (estimate)
+     - about 13 (estimate)
 
-Every checked unit passed, 22 of the 24, the large engine included. The
+Every checked unit passed, 23 of the 24, the large engine included. The
 memory of the check grows by about 10 kB per cell (9.6 kB for the large
-engine, 9.7 kB for the small one), so the large build's ``aly_qr`` at
-1.1 million cells would need about 11 GB. It was not checked, because its
-netlist of e8ae259 was not kept and its run on 7316cf3 was stopped before
-it ended (Results). The large ``aly_mmse`` has no netlist of this RTL.
+engine, 9.7 kB for the small one, 9.9 kB for the large ``aly_qr``). The
+large ``aly_qr`` was checked on its netlist of commit db9bba7 (Results),
+alone on the machine apart from a ``.ci/run``, with the same command. The
+large ``aly_mmse`` has no netlist of this RTL.
 
 With ``rst_n`` held high (``dv/netlist/run.sh <netlist> <unit> <folder>
 none``) the check failed on ``aly_pm``, ``aly_cfg`` and ``aly_wr`` of the

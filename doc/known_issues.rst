@@ -18,7 +18,7 @@ Features not built
    * - place and route
      - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners on commit ``db9bba7`` (+91.2 ps setup and +7.4 ps hold worst), after an earlier run on ``b686570`` had been stopped in the second iteration of detailed route for lack of time. On commit ``db9bba7`` the small build's ``aly_cfg`` routes with no DRC violation and meets setup and hold at both corners, by +3.5 ps of setup at the slow corner (``rst_n`` to ``s_axil_arready``) and +0.1 ps of hold at the fast corner (a register-file macro of the job ring), in 170 minutes of flow time with a router peak of 6,176,072 kB resident and 6,415,732 kB virtual. The large build's ``aly_cfg`` was not run on this or any earlier commit with logs, because the ``aly_pm`` runs, the placement runs and the small ``aly_cfg`` took the time available on the shared machine, one flow run at a time. The detailed router's first-iteration peak grows with the cells of the unit, by 0.32 to 0.36 MB per synthesized cell in ``aly_pm`` and 0.45 MB in the small ``aly_cfg``, whose router grew again in its second iteration (``implementation.rst``, Router memory). ``aly_wr`` (about 9 to 10 GB at 0.35 MB per cell, more at the rate of ``aly_cfg``) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. The small ``aly_wr`` and ``aly_llr`` were taken to detailed placement only (see placement timing of the small units, under Targets). The glue of ``aly_top`` is not routed.
    * - netlist checks
-     - The synthesized netlists of this RTL leave reset from X in Icarus with every control output known, for all 11 units of the small build and 11 of the 13 units of the large build, the large engine of 1.13 million cells included (``scripts/netlist.sh``, ``implementation.rst``). The large build's ``aly_qr`` was not checked, because its netlist of e8ae259 was not kept and its synthesis on 7316cf3 was stopped unfinished after 199 minutes to free the cores. The check would take about 11 GB. The large ``aly_mmse`` has no netlist. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
+     - The synthesized netlists of this RTL leave reset from X in Icarus with every control output known, for all 11 units of the small build and 12 of the 13 units of the large build, the large engine of 1.13 million cells and the large ``aly_qr`` of 1.10 million cells (netlist of db9bba7, 10.88 GB) included (``scripts/netlist.sh``, ``implementation.rst``). The large ``aly_mmse`` has no netlist, so it was not checked. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
 Targets
 -------
@@ -125,7 +125,7 @@ Weaknesses
    * - unit boundary check before placement
      - The boundary check adds up slow-corner figures of synthesized netlists with ideal clocks. Wires are covered only by the 100 ps allowance, the skew of the gated clocks of ``aly_pm`` against the ungated clock is not included, and hold is checked only against each unit's own 50 ps and −50 ps minimum delays, not added up. Reset release is not timed, because recovery and removal checks are off before placement. One ``aly_kb`` netlist stands for every engine. The ``unit_gate_open`` outputs of ``aly_pm`` leave 35 ps of their 300 ps budget, before the long wires to every unit are placed.
    * - netlists older than the RTL
-     - The row of the large ``aly_qr`` in the synthesis results comes from commit e8ae259. Its RTL has not changed since, and its run on this RTL was stopped. Every other synthesis, boundary, reset-check and power figure comes from netlists of commit 7316cf3 or, for the ``aly_kb`` engine, d1f54d0, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
+     - The row of the large ``aly_qr`` in the synthesis results comes from commit db9bba7, whose run gave the figures of its e8ae259 run. Every other synthesis, boundary, reset-check and power figure comes from netlists of commit 7316cf3 or, for the ``aly_kb`` engine, d1f54d0, and no file of the synthesis file lists has changed since. The timing of the large build's ``aly_mmse`` on this RTL is not known (see make synth timing).
    * - synthesis runs stopped
      - The large build's ``aly_mmse`` has no netlist of the current RTL. Its run on commit e8ae259 started with the others and was still mapping its seventh kept submodule in ABC after 3.5 hours on two cores, and its run on commit d30ff0d was stopped unfinished after 2.5 hours. A third run tried the flow's area script (ABC_AREA), whose single mapping pass is much shorter than the five rounds of the speed script. ABC had grown to 9.4 GB on the apply stage, one module of about 441,000 generic cells, after 42 minutes, and the machine had no memory left with six other synthesis runs beside it, so the run was stopped unfinished. Splitting ``aly_mmse_apply`` into kept submodules, so that ABC maps it in parts, would be the next step. Its boundaries in the large build, its reset check and its power are therefore not known.
    * - control outputs of the netlist check
