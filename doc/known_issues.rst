@@ -117,7 +117,7 @@ Weaknesses
    * - formal proof times under load
      - With the load average near 26, ``kb_seed_list`` timed out at the 600 s limit of ``scripts/formal.py`` and then passed alone in 530 s, and ``kb_merge`` took 346 s, against 57 s and 109 s on a less loaded machine. With a load average near 19, ``kb_level`` also reached the limit, against 69 s in the ``.ci/run`` of a147374. ``make formal`` on a busy or 2-core host can therefore fail on time alone.
    * - CI time
-     - The ``.ci/run`` of commit a147374 took 51 minutes 12 seconds on 8 cores shared with other work, over the 30-minute aim (``verification.rst``, Run times). From the processor times of its test and mutant jobs (13,402 s), ``.ci/run`` on 2 cores would take at least 112 minutes before lint, elaboration and the proofs, so it is expected to come near or past the 120 minutes of CI there. A run pinned to 2 cores was stopped unfinished, so the time on 2 cores has not been measured. Commit eb74c04 compiles the mutant copies that change a generated header at ``-O0`` and the ``kb`` benches at ``-O1``, which saves 2,894 processor seconds on the jobs measured (``verification.rst``, Run times). ``.ci/run`` is then expected to take 90 to 100 minutes on 2 cores, which has not been measured either. The top-level builds (1,911 s and 887 s in the run of a147374) still compile at ``-O2``, and ``-O1`` was not tried on them, because the run time of the large build's tests at ``-O1`` and the verdicts of the top-level mutants from such seeds were not measured.
+     - ``.ci/run`` of commit 7030a4d passed in 85 minutes 23 seconds pinned to 2 cores, inside the 120 minutes of CI there, and that of commit bad7e20 in 33 minutes 53 seconds pinned to 4 cores (``verification.rst``, Run times). It has not been measured on 8 cores since the build cuts of eb74c04, so the 30-minute aim there is not shown. The last 8-core figure, 51 minutes 12 seconds for a147374 on a machine shared with other work, came before those cuts. The top-level builds still compile at ``-O2`` and take the largest part of ``make test`` (about 1,900 and 900 processor seconds), and ``-O1`` was not tried on them, because the run time of the large build's tests at ``-O1`` and the verdicts of the top-level mutants from such seeds were not measured.
    * - run order before a full run
      - ``dv/run_times.tsv`` holds the processor times of the small build's top-level runs, the ``aly_idft`` runs, the builds of both top levels and of five unit benches, the longest large-build run and 12 mutants only. Every other job starts in the default order of its suite, so a long run of the large build can start late and lengthen the end of ``make test`` until the file is refreshed from a full run.
    * - unit cycle budget above the time-out

@@ -5273,6 +5273,17 @@ the proofs (8 of 8 passed) and 1,045 s for the 30 mutants (2,042
 processor seconds, 26 killed, 3 proved equivalent, 1 waived). Every run matched the model except the five
 listed known failures of ``dfts_mixed_traffic``.
 
+The ``.ci/run`` of commit bad7e20, which adds the outcome tests and fails
+the format check on a file that Verible cannot format, was run the same way
+pinned to 4 cores (``taskset -c 0-3``). It passed in 33 minutes 53 seconds
+(2,033 s): 1,433 s for ``make test`` (479 jobs, 5,304 processor seconds)
+with 203 s of lint and elaboration beside it, 2 s for coverage, 122 s for
+the proofs (8 of 8) and 467 s for the 30 mutants (1,816 processor seconds,
+the same verdicts). Every run matched the model except the nine listed
+known failures (``dfts_mixed_traffic`` and ``rule_abort_outcome``), and
+every target figure equalled that of 7030a4d. ``.ci/run`` has not been
+measured on 8 cores since eb74c04.
+
 An earlier full ``.ci/run`` (commit d906dc0, before the pool) took 55
 minutes 46 seconds on 8 cores with a second ``.ci/run`` beside it for its
 first 29 minutes: 233 s for lint and elaboration, 1,704 s for ``make test``
