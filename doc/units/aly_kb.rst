@@ -599,7 +599,7 @@ edge of the engine's clock after reset it adds the width of every register
 whose load enable is high, and it holds ``FLOP_BITS``, the sum of the
 declared widths of the same registers. With ``ALY_ACTIVITY`` defined it
 reports both as unit ``aly_kb<ENGINE>`` through ``aly_activity_report`` from
-a ``final`` block. ``FLOP_BITS`` is 133,665 in the large build, 0.7 % above
+a ``final`` block. ``FLOP_BITS`` is 133,644 in the large build (half the 267,288 that ``perf_target4`` reports for both engines), 0.7 % above
 the Yosys count of 132,770 under `Storage`_, because it counts declared
 widths, including register bits that are constant or never read and that
 synthesis removes.
