@@ -497,11 +497,15 @@ The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
 ``aly_top_small`` 49 cells (5 µm²). In the small build all 98 connections
 fit, and the check passes with the worst at 2,127.8 ps. The sums do not
 depend on the budget pairs, which set only each unit's own slack. The
-large build's check fails, because its ``aly_mmse`` and ``aly_qr`` have no
-netlist of this RTL. The 122 connections among its other units and the
-glue were timed and fit, the worst at 1,474.5 ps (``rd_cfg_credit_take_valid``
-from ``aly_rd`` to ``aly_cfg``), but every connection to or from
-``aly_qr`` and ``aly_mmse`` is missing from that figure.
+large build's check fails, because its ``aly_mmse`` has no netlist of
+this RTL. With the ``aly_qr`` netlist of db9bba7 added (``scripts/boundary.py
+large <work> <unit runs> <qr run> <glue run>``), the 136 connections among
+its other units and the glue were timed and fit, the worst at 1,780.0 ps
+(``rd_qr_re_ready`` from ``aly_qr`` to ``aly_rd``, 1,395.0 ps of it in
+``aly_qr``). Before, without ``aly_qr``, 122 connections fitted with the
+worst at 1,474.5 ps (``rd_cfg_credit_take_valid`` from ``aly_rd`` to
+``aly_cfg``). Every connection to or from ``aly_mmse`` is missing from
+these figures.
 The worst connections of the small build were:
 
 .. list-table::

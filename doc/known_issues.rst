@@ -37,7 +37,7 @@ Targets
    * - 2, LTE-A 4 × 1,200 DFT-spread beside a full-band CP-OFDM carrier at G = 2
      - Needs 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states (R24), so the backlog that a DFT-spread segment leaves is never worked off (``dfts_mixed_traffic`` seed 0).
    * - make synth timing at 333 MHz
-     - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and db9bba7 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` and ``aly_qr`` netlists, although its 122 connections among the other units fit (worst 1,474.5 ps). The build is synthesized unit by unit, not as one netlist.
+     - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and db9bba7 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` netlist, although its 136 connections among the other units, ``aly_qr`` of db9bba7 included, fit (worst 1,780.0 ps, the ``aly_qr`` RE ready to ``aly_rd``). The build is synthesized unit by unit, not as one netlist.
    * - placement timing of the small units
      - Taken to detailed placement on commit ``db9bba7`` (``ALY_PNR_STAGE=place``, ideal clocks, wires estimated from the placement), the small build's ``aly_wr`` misses setup at the slow corner by 78.3 ps and ``aly_llr`` by 51.2 ps, where their synthesized netlists met it (``implementation.rst``, Placement results). Every failing path ends at an output port, and the buffers that the flow places on the ports take 31 to 100 ps of its budget. The failing paths are ``gate_open`` to ``m_axi_bready`` (400 ps in and the default 2,400 ps out, which leave 100 ps) and the ``busy`` decode in ``aly_wr``, and ``llr_wr_ready`` to ``array_llr_ready`` in ``aly_llr``. ``syn/constraint.sdc`` was not changed, so the budgets of these ports still count no port buffer. ``aly_lin`` was stopped unfinished and ``aly_rd`` was not started, for lack of time. No unit was taken past placement, so these figures carry neither the clock tree nor routed wires.
    * - multiplier sharing
