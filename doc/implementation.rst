@@ -2716,6 +2716,20 @@ step.
      - pass
      - ``db9bba7``
      - ``ALY_PNR_STAGE=place scripts/pnr.sh small <work> aly_llr``
+   * - ``aly_lin``
+     - small
+     - 81,686
+     - 10,297
+     - 39.1%
+     - −97
+     - +48
+     - +201
+     - −6.2
+     - 49
+     - 1.4
+     - pass
+     - ``d75a6ff``
+     - ``ALY_PNR_STAGE=place scripts/pnr.sh small <work> aly_lin``
 
 ``aly_wr`` misses setup at the slow corner on two outputs, so it fails.
 ``m_axi_bready`` misses by 78.3 ps on a path from the ``gate_open`` input
@@ -2741,7 +2755,7 @@ met the clock by +77.5 ps. The worst hold slack before repair is −14.0 ps
 at the fast corner, on ``llr_wr_item`` outputs that leave a flop through
 the output buffer alone and must hold for 70 ps.
 
-In both units the failing paths end at an output port, after a path
+In all three units the failing paths end at an output port, after a path
 from an input port or a long decode, and each carries port buffers that
 synthesis did not see. Paths from flop to flop keep a wide margin at the
 slow corner (+1,392.8 ps in ``aly_wr`` and +974.6 ps in ``aly_llr``, from
@@ -2749,12 +2763,20 @@ slow corner (+1,392.8 ps in ``aly_wr`` and +974.6 ps in ``aly_llr``, from
 unchanged, because its budgets are shared by the units on both sides of
 each boundary.
 
-``aly_wr`` ran from 17:16 to 17:44 UTC and ``aly_llr`` from 17:44 to
-18:32 UTC at a load average near 11, and both took their peak memory in
-global placement. ``aly_lin`` was started next, at 18:32 UTC. Its synthesis
-took 16 minutes (85,336 cells), and it was stopped by hand at 18:59 UTC
-in global placement, when the time for runs ended, so it has no row.
-``aly_rd`` was not started.
+``aly_lin`` misses setup at the slow corner by 97.2 ps, with a total of
+−14,421.8 ps over its failing endpoints, so it fails. The worst path runs
+from the read pointer of its output FIFO (``u_out_fifo/read_ptr_q``)
+through the FIFO's read multiplexer to the ``lin_disp_item`` outputs, a
+registered output by the SDC, so every bit of the item shares the
+shortfall. Its run was started beside the others and stopped by hand in
+global placement for lack of time, then resumed in the same work folder on
+commit ``d75a6ff`` (the RTL and ``syn/`` files of ``db9bba7``), from the
+synthesis and floorplan of the first run. Its flow time counts the steps
+of both runs.
+
+``aly_wr`` and ``aly_llr`` ran at a load average near 11, and all three
+units took their peak memory in global placement. ``aly_rd`` was not
+started, for lack of time.
 
 Router memory
 ~~~~~~~~~~~~~

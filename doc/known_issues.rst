@@ -16,7 +16,7 @@ Features not built
    * - item
      - state
    * - place and route
-     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners on commit ``db9bba7`` (+91.2 ps setup and +7.4 ps hold worst), after an earlier run on ``b686570`` had been stopped in the second iteration of detailed route for lack of time. On commit ``db9bba7`` the small build's ``aly_cfg`` routes with no DRC violation and meets setup and hold at both corners, by +3.5 ps of setup at the slow corner (``rst_n`` to ``s_axil_arready``) and +0.1 ps of hold at the fast corner (a register-file macro of the job ring), in 170 minutes of flow time with a router peak of 6,176,072 kB resident and 6,415,732 kB virtual. The large build's ``aly_cfg`` was not run on this or any earlier commit with logs, because the ``aly_pm`` runs, the placement runs and the small ``aly_cfg`` took the time available on the shared machine, one flow run at a time. The detailed router's first-iteration peak grows with the cells of the unit, by 0.32 to 0.36 MB per synthesized cell in ``aly_pm`` and 0.45 MB in the small ``aly_cfg``, whose router grew again in its second iteration (``implementation.rst``, Router memory). ``aly_wr`` (about 9 to 10 GB at 0.35 MB per cell, more at the rate of ``aly_cfg``) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. The small ``aly_wr`` and ``aly_llr`` were taken to detailed placement only (see placement timing of the small units, under Targets). The glue of ``aly_top`` is not routed.
+     - ``make pnr`` places and routes each unit on its own, because both builds are far past 40,000 cells, and it fails. After CTS every unit's port delays are referred to the clock at its own median register (``implementation.rst``, Clock reference). On commit ``b686570`` (RTL of ``e8ae259``) the large build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners (+89.2 ps setup and +8.9 ps hold worst, ``implementation.rst``, Results), where on ``e8ae259`` it missed setup by 16.6 ps. The small build's ``aly_pm`` routes with no DRC violation and meets setup and hold at both corners on commit ``db9bba7`` (+91.2 ps setup and +7.4 ps hold worst), after an earlier run on ``b686570`` had been stopped in the second iteration of detailed route for lack of time. On commit ``db9bba7`` the small build's ``aly_cfg`` routes with no DRC violation and meets setup and hold at both corners, by +3.5 ps of setup at the slow corner (``rst_n`` to ``s_axil_arready``) and +0.1 ps of hold at the fast corner (a register-file macro of the job ring), in 170 minutes of flow time with a router peak of 6,176,072 kB resident and 6,415,732 kB virtual. The large build's ``aly_cfg`` was not run on this or any earlier commit with logs, because the ``aly_pm`` runs, the placement runs and the small ``aly_cfg`` took the time available on the shared machine, one flow run at a time. The detailed router's first-iteration peak grows with the cells of the unit, by 0.32 to 0.36 MB per synthesized cell in ``aly_pm`` and 0.45 MB in the small ``aly_cfg``, whose router grew again in its second iteration (``implementation.rst``, Router memory). ``aly_wr`` (about 9 to 10 GB at 0.35 MB per cell, more at the rate of ``aly_cfg``) and every larger unit are expected to pass the 7,000,000 kB that one run may take here, and from the small build's ``aly_llr`` up they come near or past the 24 GB of the machine, so they are listed with their synthesis slack only. The small ``aly_wr``, ``aly_llr`` and ``aly_lin`` were taken to detailed placement only (see placement timing of the small units, under Targets). The glue of ``aly_top`` is not routed.
    * - netlist checks
      - The synthesized netlists of this RTL leave reset from X in Icarus with every control output known, for all 11 units of the small build and 12 of the 13 units of the large build, the large engine of 1.13 million cells and the large ``aly_qr`` of 1.10 million cells (netlist of db9bba7, 10.88 GB) included (``scripts/netlist.sh``, ``implementation.rst``). The large ``aly_mmse`` has no netlist, so it was not checked. No top-level test has run on a netlist, because the whole design is not synthesized as one netlist.
 
@@ -39,7 +39,7 @@ Targets
    * - make synth timing at 333 MHz
      - Not shown for the large build's ``aly_mmse``. Every other unit of both builds meets 3.0 ns at the slow corner with the current SDC, the worst being the large ``aly_pm`` at +35.3 ps (``implementation.rst``, Results, from commits 7316cf3 and d1f54d0, and db9bba7 for the large ``aly_qr``). The large engine, which missed by 1,639 ps before its level chain was cut, meets with +72.1 ps at its ports and +675.0 ps inside. The large ``aly_mmse`` has had three syntheses on the current RTL without a result (see synthesis runs stopped). Its best figure is +240 ps with the earlier SDC on older RTL. The boundary check passes in the small build (98 connections, worst 2,127.8 ps) and fails in the large build for want of the ``aly_mmse`` netlist, although its 136 connections among the other units, ``aly_qr`` of db9bba7 included, fit (worst 1,780.0 ps, the ``aly_qr`` RE ready to ``aly_rd``). The build is synthesized unit by unit, not as one netlist.
    * - placement timing of the small units
-     - Taken to detailed placement on commit ``db9bba7`` (``ALY_PNR_STAGE=place``, ideal clocks, wires estimated from the placement), the small build's ``aly_wr`` misses setup at the slow corner by 78.3 ps and ``aly_llr`` by 51.2 ps, where their synthesized netlists met it (``implementation.rst``, Placement results). Every failing path ends at an output port, and the buffers that the flow places on the ports take 31 to 100 ps of its budget. The failing paths are ``gate_open`` to ``m_axi_bready`` (400 ps in and the default 2,400 ps out, which leave 100 ps) and the ``busy`` decode in ``aly_wr``, and ``llr_wr_ready`` to ``array_llr_ready`` in ``aly_llr``. ``syn/constraint.sdc`` was not changed, so the budgets of these ports still count no port buffer. ``aly_lin`` was stopped unfinished and ``aly_rd`` was not started, for lack of time. No unit was taken past placement, so these figures carry neither the clock tree nor routed wires.
+     - Taken to detailed placement on commit ``db9bba7`` (``ALY_PNR_STAGE=place``, ideal clocks, wires estimated from the placement), the small build's ``aly_wr`` misses setup at the slow corner by 78.3 ps, ``aly_llr`` by 51.2 ps and ``aly_lin`` (RTL of ``db9bba7``, run on ``d75a6ff``) by 97.2 ps, where their synthesized netlists met it (``implementation.rst``, Placement results). Every failing path ends at an output port, and the buffers that the flow places on the ports take 31 to 100 ps of its budget. The failing paths are ``gate_open`` to ``m_axi_bready`` (400 ps in and the default 2,400 ps out, which leave 100 ps) and the ``busy`` decode in ``aly_wr``, ``llr_wr_ready`` to ``array_llr_ready`` in ``aly_llr``, and the output FIFO read pointer to every bit of ``lin_disp_item`` in ``aly_lin``. ``syn/constraint.sdc`` was not changed, so the budgets of these ports still count no port buffer. ``aly_rd`` was not started, for lack of time. No unit was taken past placement, so these figures carry neither the clock tree nor routed wires.
    * - multiplier sharing
      - The multipliers of the ``aly_mmse`` Cholesky steps are shared over the group interval (80 to 26 in the large build) and the ``aly_white`` apply stage shares one set between the factor halves. Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squarers for the diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two steps, because at full rate every step asks for a root in the same cycle, and the ``aly_qr`` steps read their pivot and Gram row on the cycle the root returns and start on no fixed grid. ``implementation.rst`` lists every multiplier with its use and duty.
 
