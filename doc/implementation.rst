@@ -2925,10 +2925,10 @@ worst setup slack of synthesis at the slow corner, with ideal clocks. The
 figures of commit ``e8ae259`` come from ``scripts/synth.sh <build> <work>
 <unit>`` with the current SDC, and the others from the synthesis results
 table above, on the commits and SDC stated there. The small build's
-``aly_wr`` and ``aly_llr`` were also placed and timed with
-``ALY_PNR_STAGE=place`` (Placement results). No other unit finished
-placement, because one flow run at a time was allowed on the shared
-machine and the time for runs ended.
+``aly_wr``, ``aly_llr`` and ``aly_lin`` were also placed and timed with
+``ALY_PNR_STAGE=place`` (Placement results). No other unit was placed,
+because one flow run at a time was allowed on the shared machine and the
+time for runs ended.
 
 .. list-table::
    :header-rows: 1
