@@ -23,6 +23,8 @@ void randomize_memory_timing(Tb& tb, int wait_percent) {
   tb.mem.w_stall_percent = (int)tb.uniform(0, 15);
 }
 
+bool abort_done(Tb& tb) { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }
+
 // Each rise of irq_done needs a record acknowledged since the previous rise.
 void watch_done_order(Tb& tb, Driver& driver) {
   auto previous = std::make_shared<bool>(false);

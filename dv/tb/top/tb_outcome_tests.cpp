@@ -12,8 +12,6 @@ namespace tb {
 
 namespace {
 
-bool abort_finished(Tb& tb) { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }
-
 // every byte of the first symbols of a job's streams strobed once
 bool symbols_written(Tb& tb, const Job& job, int symbols) {
   for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
@@ -189,7 +187,7 @@ void test_rule_abort_outcome(Tb& tb) {
       }
       tb.check(polls > 0, "the held reads ended before COMP_WR was read");
     }
-    tb.check(tb.wait_for([&] { return abort_finished(tb); }, 400000), "ABORT_DONE not set");
+    tb.check(tb.wait_for([&] { return abort_done(tb); }, 400000), "ABORT_DONE not set");
     const uint64_t reads_at_done = reads_accepted;
     reads_after_abort += reads_at_done - reads_at_abort;
     if (tb.mem.reads_outstanding() > 0) {

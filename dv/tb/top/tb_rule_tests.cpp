@@ -67,8 +67,6 @@ struct Boundary {
   }
 };
 
-bool abort_done(Tb& tb) { return tb.axil.rd(ALY_REG_IRQ_STATUS) & ALY_IRQ_ABORT_DONE; }
-
 // an abort with no job in flight clears the credit
 void idle_abort(Tb& tb) {
   tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ABORT);

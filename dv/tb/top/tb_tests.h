@@ -11,6 +11,7 @@ namespace tb {
 // helpers shared by the test files
 uint32_t random_comp_base(Tb& tb);
 void randomize_memory_timing(Tb& tb, int wait_percent);
+bool abort_done(Tb& tb);
 void watch_done_order(Tb& tb, Driver& driver);
 void run_jobs(Tb& tb, Driver& driver, std::vector<Job>& jobs, int batch_max, uint64_t limit);
 std::vector<Job> random_jobs(Tb& tb, Allocator& allocator, int count,
