@@ -92,6 +92,7 @@ module aly_rd
   logic [NUM_CTX-1:0] re_sent_q;
   logic [PENDING_W-1:0] pending_q[NUM_CTX];
   logic [NUM_CTX-1:0] received;
+  logic [NUM_CTX-1:0] drained;
 
   // abort
   logic abort_seen_q;
@@ -271,7 +272,8 @@ module aly_rd
   // every read of the job has been issued and returned
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      received[c] = chan_issued_q[c] && re_issued_q[c] && (pending_q[c] == '0);
+      drained[c]  = pending_q[c] == '0;
+      received[c] = chan_issued_q[c] && re_issued_q[c] && drained[c];
     end
   end
 
@@ -422,6 +424,7 @@ module aly_rd
       .queue_wr_ptr        (queue_wr_ptr_q),
       .top_chan_aborted    (aborted_q),
       .top_chan_received   (received),
+      .top_chan_drained    (drained),
       .top_chan_error      (error_q),
       .fetch_chan_avail    (fetch_chan_avail),
       .chan_fetch_read     (chan_fetch_read),
@@ -455,6 +458,7 @@ module aly_rd
       .abort              (cfg_rd_abort),
       .top_re_aborted     (aborted_q),
       .top_re_received    (received),
+      .top_re_drained     (drained),
       .top_re_error       (error_q),
       .fetch_re_avail     (fetch_re_avail),
       .re_fetch_read      (re_fetch_read),

@@ -15,6 +15,7 @@ module aly_rd_chan
     input  logic       [       PTR_W-1:0] queue_wr_ptr,
     input  logic       [     NUM_CTX-1:0] top_chan_aborted,
     input  logic       [     NUM_CTX-1:0] top_chan_received,
+    input  logic       [     NUM_CTX-1:0] top_chan_drained,
     input  logic       [     NUM_CTX-1:0] top_chan_error,
     // staging
     input  logic                          fetch_chan_avail,
@@ -123,8 +124,10 @@ module aly_rd_chan
   assign issue_header = (state_q == ST_HEADER) && !aborted && fetch_chan_avail
       && re_chan_param_space;
   assign issue_data = (state_q == ST_DATA) && !aborted && fetch_chan_avail && space;
+  // An ABORTED marker waits for the job's outstanding bursts, because
+  // software frees the input buffers on the job's record.
   assign issue_marker = (state_q == ST_MARK) && space
-      && (aborted || job.invalid || top_chan_received[ctx]);
+      && ((aborted && top_chan_drained[ctx]) || job.invalid || top_chan_received[ctx]);
 
   // The buffer output holds its beat until the next read, so the second
   // column of a shared beat is taken from it without another read.

@@ -16,6 +16,7 @@ module aly_rd_re
     input  logic                        abort,
     input  logic     [     NUM_CTX-1:0] top_re_aborted,
     input  logic     [     NUM_CTX-1:0] top_re_received,
+    input  logic     [     NUM_CTX-1:0] top_re_drained,
     input  logic     [     NUM_CTX-1:0] top_re_error,
     // staging
     input  logic                        fetch_re_avail,
@@ -139,8 +140,10 @@ module aly_rd_re
   assign symbol_last = symbol_q == job.num_symbols - 1'b1;
   assign issue_data = (state_q == ST_DATA) && !aborted && fetch_re_avail && param_valid
       && !abort && space;
+  // An ABORTED marker waits for the job's outstanding bursts, because
+  // software frees the input buffers on the job's record.
   assign issue_marker = (state_q == ST_MARK) && space
-      && (aborted || job.invalid || top_re_received[ctx]);
+      && ((aborted && top_re_drained[ctx]) || job.invalid || top_re_received[ctx]);
 
   // The buffer output holds its beat until the next read, so the second
   // record of a shared beat is taken from it without another read.
