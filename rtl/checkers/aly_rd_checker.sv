@@ -7,7 +7,8 @@ module aly_rd_checker
     localparam int unsigned STAGE_COUNT_W = 8,
     localparam int unsigned STAGE_DEPTH = 128,
     localparam int unsigned BURST_COUNT_W = 5,
-    localparam int unsigned BURSTS_MAX = 16
+    localparam int unsigned BURSTS_MAX = 16,
+    localparam int unsigned BURST_PTR_W = $clog2(BURSTS_MAX)
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -32,6 +33,7 @@ module aly_rd_checker
     input logic       [              3:0] m_axi_arqos,
     input logic                           m_axi_arvalid,
     input logic                           m_axi_arready,
+    input logic                           m_axi_rlast,
     input logic                           m_axi_rvalid,
     input logic                           m_axi_rready,
     input logic                           rd_chan_valid,
@@ -41,6 +43,8 @@ module aly_rd_checker
     input logic                           rd_re_ready,
     input re_item_t                       rd_re_item,
     input logic       [BURST_COUNT_W-1:0] outstanding,
+    input logic                           pick_valid,
+    input ctx_t                           pick_ctx,
     input logic       [STAGE_COUNT_W-1:0] chan_free,
     input logic       [STAGE_COUNT_W-1:0] re_free,
     input logic       [STAGE_COUNT_W-1:0] chan_avail,
@@ -57,9 +61,39 @@ module aly_rd_checker
   localparam int unsigned ADDR_PAGE_W = 14;
 
   logic [ADDR_PAGE_W-1:0] burst_end;
+  ctx_t [BURSTS_MAX-1:0] burst_ctx_q;
+  logic [BURST_PTR_W-1:0] burst_head_q;
+  logic [BURST_PTR_W-1:0] burst_tail_q;
+  logic [NUM_CTX-1:0][BURST_COUNT_W-1:0] ctx_bursts_q;
+  logic burst_last;
 
   assign burst_end = ADDR_PAGE_W'(m_axi_araddr[11:0])
       + (ADDR_PAGE_W'(m_axi_arlen) + 1'b1) * ADDR_PAGE_W'(AXI_DATA_W / 8);
+
+  // count bursts per context from choice to last beat
+  assign burst_last = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_ctx_q  <= '0;
+      burst_head_q <= '0;
+      burst_tail_q <= '0;
+      ctx_bursts_q <= '0;
+    end else begin
+      if (pick_valid) begin
+        burst_ctx_q[burst_tail_q] <= pick_ctx;
+        burst_tail_q <= burst_tail_q + 1'b1;
+      end
+      if (burst_last) begin
+        burst_head_q <= burst_head_q + 1'b1;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ctx_bursts_q[c] <= ctx_bursts_q[c]
+            + BURST_COUNT_W'(pick_valid && (pick_ctx == ctx_t'(c)))
+            - BURST_COUNT_W'(burst_last && (burst_ctx_q[burst_head_q] == ctx_t'(c)));
+      end
+    end
+  end
 
   // read address channel
   a_ar_stable :
@@ -172,6 +206,19 @@ module aly_rd_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_cfg_abort_done |-> cfg_rd_abort ##1 !rd_cfg_abort_done)
   else $error("aly_rd: abort done is not a pulse inside the abort");
+
+  // Software frees a job's input buffers on its ABORTED record.
+  a_chan_aborted_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_chan_valid && rd_chan_item.hdr.marker && (rd_chan_item.hdr.status == STATUS_ABORTED)
+      |-> ctx_bursts_q[rd_chan_item.hdr.ctx] == '0)
+  else $error("aly_rd: ABORTED channel marker with a read burst of its job outstanding");
+
+  a_re_aborted_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_re_valid && rd_re_item.hdr.marker && (rd_re_item.hdr.status == STATUS_ABORTED)
+      |-> ctx_bursts_q[rd_re_item.hdr.ctx] == '0)
+  else $error("aly_rd: ABORTED RE marker with a read burst of its job outstanding");
 
   a_abort_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
