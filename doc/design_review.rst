@@ -1,16 +1,10 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work began, by
-reviewers who had no part in it and who worked concrete cases through it.
-A second reading of the plan added cases C1 to C3. The change that lets
-CP-OFDM and DFT-spread jobs take turns at the merges was reviewed the same
-way before its RTL was written, which added R18 to R23, and R24 was found
-while a reader that serves both modes side by side was designed. Each
-finding below has
-its failing case, its severity, the fix now in the design (or the reason for
-none) and the test or run that covers it. A finding whose covering test does
-not exist yet says so, and it is also listed in ``known_issues.rst``.
+Each finding below is a concrete case worked through the design against
+the requirements. It gives the failing case, its severity, the fix in the
+design or the reason for none, and the test or run that covers it. A
+finding without a fix is also listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +34,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - DFT-spread 1 × 3,240. Draining an IDFT bank at one vector per 2 cycles makes a bank's cycle 24,043 cycles against 23,786 for two symbols.
      - high
      - Banks drain one vector per cycle, and single-layer samples pass aly_white and aly_lin at one per cycle.
-     - idft_cycles (aly_idft drains one vector per cycle, transform of 1 × 3,240 in 5,789 cycles); white_rate (single-layer samples at one per cycle through aly_white); dfts_perf_target2 and perf_target2_dfts, full-slot DFT-spread runs at air rate with every LLR checked (worst 9,162 cycles for 1 × 3,240 and 8,838 for 4 × 1,200)
+     - idft_cycles (aly_idft drains one vector per cycle, 1 × 3,240 symbols back to back every 6,136 cycles); white_rate (single-layer samples at one per cycle through aly_white); dfts_perf_target2 and perf_target2_dfts, full-slot DFT-spread runs at air rate with every LLR checked (worst 9,159 cycles for 1 × 3,240 and 8,918 for 4 × 1,200)
    * - R5
      - A one-port staging RAM needs 235,896 accesses in 166,500 cycles, one-port IDFT sub-banks halve the transform rate, and a 256-bit ring entry without a write mask needs a read-modify-write on every register write.
      - high
@@ -80,7 +74,7 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - A gated engine whose held ready reads high accepts a vector on an edge it never sees.
      - high
      - Every input ready is ANDed with the registered open state of the unit's gate, and a gate never closes while its unit is busy or woken.
-     - aly_pm checker in every simulation; job_light_load, pm_gates, job_reconfig and pm_quiesce at the top level; kb_gated (engine behind a modelled gate with single vectors), idft_gate and qr_gate (aly_qr behind a modelled gate, with pauses inside channel groups, which found that aly_qr's busy was low while a group was partly collected); all tests run with test_en low
+     - aly_pm checker in every simulation; job_light_load, pm_gates, job_reconfig and pm_quiesce at the top level; kb_gated (engine behind a modelled gate with single vectors), idft_gate and qr_gate (aly_qr behind a modelled gate, with pauses inside channel groups); all tests run with test_en low
    * - R13
      - The augmented metric adds ‖x‖², so a 16-QAM bit can get the wrong sign and the list's best entry can differ from the linear decision.
      - high
@@ -117,19 +111,19 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - NOISE_FLOOR only clamps σ². The diagonal of Σ_w is loaded with one least significant bit of its format (2^−24), as the Whitening section of ``numerics.rst`` states.
      - test_dfts of the model self-tests (scaling by 2^−4 to 2^6 gives identical LLRs in both modes and both precisions); dfts_scaling at the top level (the RTL gives identical LLRs in both modes); white_corners (zero noise)
    * - R17
-     - One K-best engine held 412,840 flop bits, three copies of every parent record per slot and a full work record per slot at every level, so synthesis of the large build did not finish and most of the block's clocked area sat in two engines.
+     - A K-best engine that holds three copies of every parent record per slot and a full work record per slot at every level needs 412,840 flop bits, too many to synthesize, and puts most of the block's clocked area in two engines.
      - high
-     - Per-vector rows, parent paths and lists are kept in RAM wrappers, and parents are selected in place. An engine now holds 132,770 flop bits and 440,192 RAM bits, counted by the Yosys command in ``units/aly_kb.rst`` after each level was given its own phase register.
+     - Per-vector rows, parent paths and lists are kept in RAM wrappers, and parents are selected in place. An engine holds 132,770 flop bits and 440,192 RAM bits, counted by the Yosys command in ``units/aly_kb.rst``.
      - kb unit tests (bit-exact lists, kb_throughput 2, 4 and 8 cycles per vector), perf_target1_k8 and perf_target1_k16
    * - R18
-     - Every unit was timed with 600 ps of input delay and 600 ps of output delay. A unit could then spend 2.3 ns after its last flop and the unit it drives another 2.3 ns before its first flop, so a path such as aly_llr to the K-best collector over ``array_llr_ready`` was allowed about 4.6 ns against a 2.9 ns cycle, and both units still met their own timing.
+     - With 600 ps of input delay and 600 ps of output delay on every unit port, a unit can spend 2.3 ns after its last flop and the unit it drives another 2.3 ns before its first flop, so a path such as aly_llr to the K-best collector over ``array_llr_ready`` is allowed about 4.6 ns against a 2.9 ns cycle while both units meet their own timing.
      - high
      - Unit outputs are registered. The SDC gives every output 2,400 ps of output delay and every input 600 ps of input delay, which leaves 500 ps to the driving unit, 2,300 ps to the receiving unit and 100 ps for the wire. A ready that passes a unit without a flop, a gate open signal and a decoded busy take a budget pair whose two delays add up to the period.
      - ``scripts/boundary.py``, run by ``make synth``, adds the OpenSTA figures of the driving unit, the glue and the receiving unit along every connection of ``aly_top`` and ``aly_top_small`` and fails above 2,800 ps. Each unit's own timing checks its share of every pair
    * - R19
      - Two carriers on air at once. Reads and input credit are in job order, so with one job per symbol in the order the symbols end, a symbol that ends later cannot be credited before every record of the job ahead of it. An NR 1 × 3,240 DFT-spread symbol queued behind a CP-OFDM symbol is then read in one burst of about 3,500 beats after its end, and a CP-OFDM symbol that ends after a DFT-spread symbol waits at the reader for that job's records.
      - high
-     - None in this RTL. A design with a credit register per mode (INPUT_CREDIT and DFTS_CREDIT) and two lanes in aly_rd, each with its own job queue, cursors and staging, taking turns on the AR channel by burst and on the chan and re streams by channel group, was built and measured. It lowered the CP-OFDM worst of seeds 0 to 3 from 10,144, 3,490, 42,030 and 32,889 cycles to 5,824, 2,585, 37,233 and 4,038, but missed target 2 in all four (R20, R24) and broke aborts with both modes interleaved in aly_mmse, so it was not taken. With the modes interleaved in aly_mmse, the clear rule of R22 deadlocks, and a paced channel group that enters aly_mmse before its REs have credit holds the other mode's groups behind it, so such a reader must also limit the DFT-spread symbols between itself and the merges and issue a paced group only after its records are requested. ``interface.rst`` (Jobs in flight together) states the limit, and ``known_issues.rst`` lists it.
+     - None. Reads and credit stay in job order. A reader that serves the modes side by side needs a credit register per mode and two lanes in aly_rd, and it must also limit the DFT-spread symbols between itself and the merges and issue a paced group only after its records are requested, because with the modes interleaved in aly_mmse the clear rule of R22 deadlocks. ``interface.rst`` (Input pacing, Sustained load) states the limit, and ``known_issues.rst`` lists it.
      - dfts_mixed_traffic seeds 0 to 3, which run an NR CP-OFDM carrier and a DFT-spread carrier whose symbols overlap, one job per symbol in the order the symbols end, and fail when a symbol misses its bound
    * - R20
      - A ready LTE-A DFT-spread symbol that arrives just after a full-band CP-OFDM symbol's first RE passed the leader waits for that whole CP-OFDM segment, about 11,893 cycles at air rate, which gives 8,797 + 11,893 = 20,690 cycles against 20,000.
@@ -137,22 +131,22 @@ not exist yet says so, and it is also listed in ``known_issues.rst``.
      - None. The wait is bounded by one CP-OFDM segment, stated in ``microarchitecture.rst`` and asserted by ``a_b_wait_bound``. Ending a segment at a channel group needs a change in aly_qr, which takes channel groups ahead of their REs into one group-result FIFO: a second group-result FIFO, so that the groups from aly_rd and those from aly_white fill one FIFO each in the order of their own source, and an RE takes its result from the FIFO of its source. The chan merge in front of aly_qr would then go, and the leader could end a CP-OFDM segment after any channel group with its REs. The abort rules of aly_qr (a group counts as present once its last column is in) would apply per FIFO. ``known_issues.rst`` lists the miss.
      - ``a_b_wait_bound`` in every large-build simulation; dfts_mixed_traffic fails when a DFT-spread symbol's last LLR comes more than 20,000 cycles after its last RE
    * - R21
-     - The budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier counted engine cycles only. At G = 2 aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and the read port 1.12 beats per cycle.
+     - A budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier that counts engine cycles only misses ``aly_qr``. At G = 2 aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and the read port 1.12 beats per cycle.
      - high
-     - The budget in ``microarchitecture.rst`` now uses aly_qr's rate per G and gives the load of each combination. NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2 is beyond the block and is listed in ``known_issues.rst``.
+     - The budget in ``microarchitecture.rst`` uses aly_qr's rate per G and gives the load of each combination. NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2 is beyond the block and is listed in ``known_issues.rst``.
      - dfts_mixed_traffic seed 2 (NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2); the load figures are computed from the measured qr_throughput and idft_cycles rates
    * - R22
-     - The clear rule, worded as "DFT-spread contexts whose eq marker is still in aly_mmse", omits a DFT-spread job that has started but is still being read. A CP-OFDM job started then is clear at once, and its lin items wait in aly_mmse behind the DFT-spread job while the merges sit in its segment: deadlock.
+     - A clear rule worded as "DFT-spread contexts whose eq marker is still in aly_mmse" omits a DFT-spread job that has started but is still being read. A CP-OFDM job started then is clear at once, and its lin items wait in aly_mmse behind the DFT-spread job while the merges sit in its segment: deadlock.
      - medium
      - The rule counts every DFT-spread job started before, reading or not, until its eq marker leaves aly_mmse, which is what aly_mix_lead records from the job start. Its checker asserts the rule against its own record of start order (``a_a_clear``).
      - ``a_a_clear`` in every large-build simulation; dfts_mixed_traffic and the random mixed-traffic tests
    * - R23
-     - The interface advised one job per symbol to get a symbol's record early, but a one-symbol CP-OFDM job behind a one-symbol DFT-spread job still holds its record until the DFT-spread record is issued.
+     - One job per symbol does not give a symbol's record early: a one-symbol CP-OFDM job behind a one-symbol DFT-spread job still holds its record until the DFT-spread record is issued.
      - low
-     - The advice is removed. ``interface.rst`` states that a record waits at most until every older job's record has been issued.
+     - ``interface.rst`` gives no such advice and states that a record waits at most until every older job's record has been issued.
      - ``a_record_order`` in every simulation, and the record order checks of the top-level tests
    * - R24
-     - The load table of Mixed traffic counted ``aly_qr`` and the read port at G = 2 only. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
+     - A load budget that counts ``aly_qr`` and the read port at G = 2 only misses two limits. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
      - high
      - None. Both cases are beyond the block. ``microarchitecture.rst`` (Mixed traffic) gives both loads, and ``known_issues.rst`` lists them.
      - dfts_mixed_traffic seeds 0, 2 and 3
