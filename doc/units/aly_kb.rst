@@ -28,37 +28,15 @@ Engine
 Ports
 ~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``
-     - in
-     - logic
-     - the engine's gated clock
-   * - ``rst_n``
-     - in
-     - logic
-     - asynchronous reset of the control state
-   * - ``gate_open``
-     - in
-     - logic
-     - registered open state of the engine's clock gate
-   * - ``busy``
-     - out
-     - logic
-     - a vector is held, from its acceptance until its list leaves
-   * - ``disp_kb_valid``, ``disp_kb_ready``, ``disp_kb_vector``
-     - in, out, in
-     - ``kb_vector_t``
-     - vector input
-   * - ``kb_coll_valid``, ``kb_coll_ready``, ``kb_coll_list``
-     - out, in, out
-     - ``kb_list_t``
-     - list output
+   "``clk``", "in", "logic", "the engine's gated clock"
+   "``rst_n``", "in", "logic", "asynchronous reset of the control state"
+   "``gate_open``", "in", "logic", "registered open state of the engine's clock gate"
+   "``busy``", "out", "logic", "a vector is held, from its acceptance until its list leaves"
+   "``disp_kb_valid``, ``disp_kb_ready``, ``disp_kb_vector``", "in, out, in", "``kb_vector_t``", "vector input"
+   "``kb_coll_valid``, ``kb_coll_ready``, ``kb_coll_list``", "out, in, out", "``kb_list_t``", "list output"
 
 Parameters are ``NUM_LAYERS`` (1 to 4), ``KBEST_MAX`` (8 or 16) and
 ``ENGINE``, the engine's index, which only its bound checker reads. A vector
@@ -95,9 +73,7 @@ different K, layer count and modulation can follow each other without a
 gap. The unit test kb_throughput (``dv/tb/run_unit_tests.sh kb_throughput``)
 measured 2.000, 4.000 and 8.000 cycles per 4-layer list at K = 4, 8 and 16,
 and 2.000 and 4.000 cycles per 2-layer list at K = 4 and 8 with the small
-build's parameters. The 4-layer figures were measured again at commit
-aa4c028, after the levels were given their own phases, with the same
-result.
+build's parameters.
 
 Reset
 ~~~~~
@@ -131,23 +107,10 @@ scaled separately:
 The products have 25 fraction bits, so S has 12 fraction bits and fits in
 24 bits. ``r_off`` holds R_ij for i < j in row order:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "(i, j)", "(0, 1)", "(0, 2)", "(0, 3)", "(1, 2)", "(1, 3)", "(2, 3)"
 
-   * - (i, j)
-     - (0, 1)
-     - (0, 2)
-     - (0, 3)
-     - (1, 2)
-     - (1, 3)
-     - (2, 3)
-   * - ``r_off`` index
-     - 0
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
+   "``r_off`` index", "0", "1", "2", "3", "4", "5"
 
 Residual
 ~~~~~~~~
@@ -207,19 +170,13 @@ selection.
 List format
 ~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "value"
 
-   * - field
-     - value
-   * - ``ctx``
-     - the vector's ``ctx``
-   * - ``entry[i]``, i < min(K, N · P) of the last level
-     - ``valid`` set, the i-th survivor's distance, ``sym[ℓ]`` its PAM value at tree level ℓ for ℓ < 2L and zero above
-   * - ``entry[16]`` with ``seed_valid``
-     - ``valid`` set, the seed distance, ``sym[ℓ]`` = ``seed[ℓ]`` for ℓ < 2L and zero above
-   * - every other entry
-     - all fields zero
+   "``ctx``", "the vector's ``ctx``"
+   "``entry[i]``, i < min(K, N · P) of the last level", "``valid`` set, the i-th survivor's distance, ``sym[ℓ]`` its PAM value at tree level ℓ for ℓ < 2L and zero above"
+   "``entry[16]`` with ``seed_valid``", "``valid`` set, the seed distance, ``sym[ℓ]`` = ``seed[ℓ]`` for ℓ < 2L and zero above"
+   "every other entry", "all fields zero"
 
 Fields of ``kb_vector_t`` for positions at or above L are ignored.
 
@@ -294,23 +251,11 @@ and the seed path's registers of those levels in the preparation.
 Storage
 ~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - storage per engine, large build
-     - flop bits
-     - RAM bits
-   * - before this design (parent buffers, selection copy and vector in flops)
-     - 412,840
-     - 0
-   * - this design
-     - 132,770
-     - 440,192
-
-The flop bits are measured with aly_kb as top, from the repository root.
-The first command writes the file list, the second reads the RAM macros of
-the wrappers as black boxes, and the third sums width times count over the
-flop cells and counts the macros::
+An engine of the large build holds 132,770 flop bits and 66 macros
+(440,192 RAM bits), counted with ``aly_kb`` as top at commit aa4c028. You
+repeat the count from the repository root. The first command writes the
+file list, the second reads the RAM macros as black boxes, and the third
+sums width times count over the flop cells and counts the macros::
 
     (echo rtl/pkg/aly_pkg.sv; grep '^rtl/kb/.*_pkg' rtl/large.f;
      grep '^rtl/common/' rtl/large.f; grep '^rtl/kb/' rtl/large.f | grep -v _pkg) > build/kb.f
@@ -322,39 +267,17 @@ flop cells and counts the macros::
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/kb_stat.txt
 
-It printed 132,770 flop bits and 66 macros at commit aa4c028, 21 more than
-the 132,749 before each level was given its own 3-bit phase register. The
-previous design, which had no RAM in the engine, gave 412,840 flop bits
-with the same read_slang, proc, opt_clean, wreduce and stat steps. Without ``-DALY_ASAP7`` the wrappers'
+Without ``-DALY_ASAP7`` the wrappers'
 behavioural models count as flops. The RAMs of one engine are:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "RAM", "words × bits", "instances", "128 × 64 register-file tiles"
 
-   * - RAM
-     - words × bits
-     - instances
-     - 128 × 64 register-file tiles
-   * - row RAM, level ℓ
-     - 128 × (51 + 48 · floor(ℓ/2))
-     - 8
-     - 20
-   * - path RAM, levels 1 to 7
-     - 128 × 2 · (56 + 5ℓ), 80 words used
-     - 14
-     - 40
-   * - path RAM, level 0
-     - 32 × 56, flops
-     - 1
-     - 0
-   * - list head RAM
-     - 128 × 71
-     - 1
-     - 2
-   * - list RAM
-     - 256 × 128
-     - 1
-     - 4
+   "row RAM, level ℓ", "128 × (51 + 48 · floor(ℓ/2))", "8", "20"
+   "path RAM, levels 1 to 7", "128 × 2 · (56 + 5ℓ), 80 words used", "14", "40"
+   "path RAM, level 0", "32 × 56, flops", "1", "0"
+   "list head RAM", "128 × 71", "1", "2"
+   "list RAM", "256 × 128", "1", "4"
 
 The largest flop arrays left are the parent stores of each level, 11,680
 bits (5 slots × 2 stores × 16 parents × 73 bits). The top-two tree reads
@@ -366,49 +289,18 @@ Array
 Ports
 ~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - logic
-     - clock and reset of the dispatcher and collector
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table
-   * - ``qr_disp_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``rot_item_t``
-     - rotated REs and markers
-   * - ``lin_disp_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``lin_item_t``
-     - seeds, linear LLRs and markers
-   * - ``array_llr_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``list_item_t``
-     - lists, linear LLRs and markers in rot stream order
-   * - ``pm_array_engine_enable``
-     - in
-     - ``logic [NUM_ENGINES-1:0]``
-     - engines that may be given new vectors
-   * - ``engine_clk``
-     - in
-     - ``logic [NUM_ENGINES-1:0]``
-     - gated clock of each engine
-   * - ``engine_gate_open``
-     - in
-     - ``logic [NUM_ENGINES-1:0]``
-     - registered open state of each engine's gate
-   * - ``engine_busy``
-     - out
-     - ``logic [NUM_ENGINES-1:0]``
-     - the engine holds a vector or is being offered one
+   "``clk``, ``rst_n``", "in", "logic", "clock and reset of the dispatcher and collector"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table"
+   "``qr_disp_valid``, ``_ready``, ``_item``", "in, out, in", "``rot_item_t``", "rotated REs and markers"
+   "``lin_disp_valid``, ``_ready``, ``_item``", "in, out, in", "``lin_item_t``", "seeds, linear LLRs and markers"
+   "``array_llr_valid``, ``_ready``, ``_item``", "out, in, out", "``list_item_t``", "lists, linear LLRs and markers in rot stream order"
+   "``pm_array_engine_enable``", "in", "``logic [NUM_ENGINES-1:0]``", "engines that may be given new vectors"
+   "``engine_clk``", "in", "``logic [NUM_ENGINES-1:0]``", "gated clock of each engine"
+   "``engine_gate_open``", "in", "``logic [NUM_ENGINES-1:0]``", "registered open state of each engine's gate"
+   "``engine_busy``", "out", "``logic [NUM_ENGINES-1:0]``", "the engine holds a vector or is being offered one"
 
 Parameters are ``NUM_LAYERS``, ``NUM_ENGINES`` (1 or 2) and ``KBEST_MAX``
 (8 or 16). ``engine_busy`` also serves as the engine's wake request, because
@@ -433,23 +325,15 @@ The modulation of sorted position i is that of natural layer perm[i]. With
 TWO_CW set, layers floor(L/2) and above take MOD1 and the rest MOD0, as in
 3GPP TS 36.211. Without TWO_CW every layer takes MOD0. The vector has:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "value"
 
-   * - field
-     - value
-   * - ``ctx``, ``kbest``, ``layers``
-     - the item's context, the job's KBEST and LAYERS
-   * - ``mod_sorted``
-     - the rule above, for all four positions
-   * - ``y_rot``, ``r_diag``, ``r_diag_inv``, ``r_off``
-     - copied from the rot item
-   * - ``seed_valid``
-     - the job's SEED
-   * - ``seed[ℓ]``, ℓ < 2L, with SEED
-     - ``seed_re[perm[L − 1 − floor(ℓ/2)]]`` for even ℓ, ``seed_im[...]`` for odd ℓ, from the lin item
-   * - ``seed[ℓ]`` otherwise
-     - zero
+   "``ctx``, ``kbest``, ``layers``", "the item's context, the job's KBEST and LAYERS"
+   "``mod_sorted``", "the rule above, for all four positions"
+   "``y_rot``, ``r_diag``, ``r_diag_inv``, ``r_off``", "copied from the rot item"
+   "``seed_valid``", "the job's SEED"
+   "``seed[ℓ]``, ℓ < 2L, with SEED", "``seed_re[perm[L − 1 − floor(ℓ/2)]]`` for even ℓ, ``seed_im[...]`` for odd ℓ, from the lin item"
+   "``seed[ℓ]`` otherwise", "zero"
 
 Engines take vectors in turn. When a vector is taken from the inputs it is
 bound to the engine whose turn it is, or to the other engine if that one is
@@ -469,41 +353,16 @@ for a marker. An engine whose list is at the head is therefore never held
 up by the other engine. The output is registered, and ``array_llr_item`` is
 stable while ``array_llr_valid`` is high and ``array_llr_ready`` is low.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "K-best item", "linear item", "marker"
 
-   * - field
-     - K-best item
-     - linear item
-     - marker
-   * - ``hdr``, ``subcarrier``
-     - from the rot item
-     - from the rot item
-     - from the rot item
-   * - ``bypass``
-     - 0
-     - 1
-     - 0
-   * - ``layers``
-     - the job's LAYERS
-     - the job's LAYERS
-     - the job's LAYERS
-   * - ``perm``
-     - from the rot item
-     - from the rot item
-     - from the rot item
-   * - ``mod_sorted``
-     - the rule above
-     - the rule above
-     - the rule above
-   * - ``entry``
-     - the engine's list
-     - zero
-     - zero
-   * - ``llr``
-     - zero
-     - from the lin item
-     - zero
+   "``hdr``, ``subcarrier``", "from the rot item", "from the rot item", "from the rot item"
+   "``bypass``", "0", "1", "0"
+   "``layers``", "the job's LAYERS", "the job's LAYERS", "the job's LAYERS"
+   "``perm``", "from the rot item", "from the rot item", "from the rot item"
+   "``mod_sorted``", "the rule above", "the rule above", "the rule above"
+   "``entry``", "the engine's list", "zero", "zero"
+   "``llr``", "zero", "from the lin item", "zero"
 
 The array holds no per-job state, so a marker needs no action beyond its
 place in the order. An abort's marker leaves after the lists of every
@@ -512,240 +371,79 @@ earlier vector.
 Buffers
 ~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "buffer", "depth", "sizing"
 
-   * - buffer
-     - depth
-     - sizing
-   * - lin FIFO
-     - 8 items
-     - covers 16 cycles of latency difference between the branches at one RE per 2 cycles; a larger difference costs rate but cannot deadlock, because each branch of the fork drains on its own
-   * - dispatch order
-     - 256 records, 1R1W register file with a 4-entry read-ahead
-     - items between dispatch and collection; two engines at K = 8 hold about 150 vectors (rate times latency)
-   * - bypass
-     - 4 LLR blocks
-     - linear items waiting behind older lists
-   * - engine queue
-     - 1 vector per engine
-     - a vector bound to an engine waits here, so the other engine can be fed meanwhile
-   * - engine output
-     - 8 lists
-     - freeze at 7, one spare entry for the registered freeze; with 4 lists two engines lost 10% of their rate at K = 4
+   "lin FIFO", "8 items", "covers 16 cycles of latency difference between the branches at one RE per 2 cycles; a larger difference costs rate but cannot deadlock, because each branch of the fork drains on its own"
+   "dispatch order", "256 records, 1R1W register file with a 4-entry read-ahead", "items between dispatch and collection; two engines at K = 8 hold about 150 vectors (rate times latency)"
+   "bypass", "4 LLR blocks", "linear items waiting behind older lists"
+   "engine queue", "1 vector per engine", "a vector bound to an engine waits here, so the other engine can be fed meanwhile"
+   "engine output", "8 lists", "freeze at 7, one spare entry for the registered freeze; 4 lists would cost two engines 10% of their rate at K = 4"
 
 Checkers
 --------
 
 ``aly_kb_checker``, ``aly_kb_level_checker`` and ``aly_kb_array_checker``
-are bound to the engine, each level stage and the array. They assert that
-an engine's ready is high only with its gate open, that offers and outputs
-stay stable while held, that an engine never runs with a full output queue,
-that every list is in key order with invalid entries zero, that busy is
-high while any level holds a vector, that no slot holds more vectors than
-its stores and one early reservation, that parents are never written into a
-complete or selecting store and arrive in pairs starting at an even rank,
-that every turn finds a survivor and emits them in key order, that a
-reservation arrives one phase after the level's own launch of the slot
-(``a_reserve_phase``), that a full slot takes a reservation only for a
-selection that was already running with at most 4 survivors left on the
-cycle the level above asked (``a_reserve_early``), that the
-operand registers of a level stay unchanged while it handles a vector with
-an absent layer there, that each rot item meets the lin item of the same
-RE, and that every engine list belongs to the record at the head of the
-dispatch order.
-
-Each level's checker also follows the leaves of the top-two tree to its
-result. ``a_merge_leaves`` asserts that every parent offers its children in
-distance order under its own rank, and ``a_merge_top_two`` that each turn's
-pair names two leaves, the second differing from the first, with no other
-valid leaf of smaller key (distance, parent rank, child rank). Over the
-turns of one vector, ``a_vector_order`` asserts that no survivor is smaller
-than an earlier one and ``a_vector_count`` that the vector ends exactly at
-its target, so its survivors are its K smallest children. The tree result
-is proved for four parents in ``dv/formal/kb_merge``, and the survivors of
-a whole level for 2 parents per store and K = 4 in ``dv/formal/kb_level``
-(see the Formal proofs section of ``verification.rst``).
-
-The same checker holds the rules by which a level above hands on its
-survivors, which the level proof takes as given. ``a_lane_phase`` asserts
-that survivors arrive for the slot one phase ahead of the level's own
-phase, and ``a_lane_pairs`` that parents arrive in pairs at even ranks,
-that a pair is split only at the vector's done, that they never outnumber
-the parents of a store and that the pair that fills the store comes with
-the done. Level 0 takes its root from the preparation, not from a level,
-so it is exempt from ``a_lane_phase``.
-
-The seed rule is checked on every list an engine emits
-(``a_seed_entry``). The checker writes the seed of each accepted vector,
-with the levels at and above 2L zeroed, into a table of 128 records indexed
-by the acceptance count, and compares the record at the pop count with
-entry 16 of the list on offer. A seeded vector's list must carry a valid
-entry 16 with exactly those symbols, and an unseeded vector's list must not.
-The distance of the seed entry is not checked here, because it is compared
-with the model in the unit tests. The engine treats both modes alike, so
-the same assertion covers CP-OFDM seeds from ``aly_lin`` and DFT-spread
-seeds. ``a_list_order`` compares the ctx of the same record, which shows
-that the table and the list stream stay in step.
-
+are bound to the engine, each level stage and the array, and
 ``aly_kb_prep_checker``, ``aly_kb_order_checker`` and
-``aly_kb_list_checker`` are bound to the preparation, to each level stage
-and to the list stage. They hold the properties of the seed rule proof
-below, with the induction invariants of each stage, and run in every
-simulation that has the checkers bound.
+``aly_kb_list_checker`` to the preparation, each level and the list stage.
+Besides stable offers and outputs, ready only with the gate open, lists in
+key order with invalid entries zero and busy high while a level holds a
+vector, they assert:
+
+.. csv-table::
+   :header: "assertion", "rule"
+
+   "``a_merge_leaves``", "every parent offers its children in distance order under its own rank"
+   "``a_merge_top_two``", "each turn's pair names two different leaves, with no valid leaf of smaller key (distance, parent rank, child rank)"
+   "``a_vector_order``, ``a_vector_count``", "no survivor of a vector is smaller than an earlier one, and the vector ends exactly at its target, so its survivors are its K smallest children"
+   "``a_reserve_phase``, ``a_reserve_early``", "a reservation arrives one phase after the level's own launch, and a full slot takes one only for a selection with at most 4 survivors left"
+   "``a_lane_phase``, ``a_lane_pairs``", "survivors arrive one phase ahead, in pairs at even ranks, split only at the vector's done (level 0 is exempt from the phase rule)"
+   "``a_round_finds``", "every turn of the top-two tree finds a survivor"
+   "``a_seed_entry``, ``a_list_order``", "entry 16 of every list carries exactly the seed of its vector, with the levels at and above 2L zeroed, or is invalid for an unseeded vector, and the list's ctx is that vector's"
+   "``a_flight_limit``", "fewer than 128 vectors are in the engine when one is accepted"
+   "isolation", "the operand registers of a level stay unchanged while it handles a vector with an absent layer there"
+   "array", "each rot item meets the lin item of its RE, and every engine list belongs to the record at the head of the dispatch order"
+
+The tree result is proved for four parents in ``dv/formal/kb_merge``, and
+the survivors of a whole level for 2 parents per store and K = 4 in
+``dv/formal/kb_level`` (``verification.rst``, Formal proofs). The seed
+distance is compared with the model in the unit tests.
 
 ``aly_kb_checker`` also keeps the target 4 count of its engine. On every
 edge of the engine's clock after reset it adds the width of every register
 whose load enable is high, and it holds ``FLOP_BITS``, the sum of the
 declared widths of the same registers. With ``ALY_ACTIVITY`` defined it
-reports both as unit ``aly_kb<ENGINE>`` through ``aly_activity_report`` from
-a ``final`` block. ``FLOP_BITS`` is 133,644 in the large build (half the 267,288 that ``perf_target4`` reports for both engines), 0.7 % above
-the Yosys count of 132,770 under `Storage`_, because it counts declared
-widths, including register bits that are constant or never read and that
-synthesis removes.
-The flop-based level 0 path RAM and the aly_fifo of the list stage are
-included, the macro RAMs are not.
+reports both as unit ``aly_kb<ENGINE>`` through ``aly_activity_report``.
+``FLOP_BITS`` is 133,644 in the large build, 0.7% above the Yosys count
+under `Storage`_, because it counts declared widths, including bits that
+synthesis removes. The macro RAMs are not included.
 
 Seed rule proof
 ---------------
 
 The seed never enters the selection. The preparation writes it into the
-list head of the vector's id, and the list stage reads that head when it
-reads the list out and copies it into entry 16. The requirement that the
-list always holds the linear decision therefore holds if list n reads the
-head that vector n wrote. Vector n takes slot n mod 5 and id n mod 128, and
-keeps its slot in every level. The proof is split along this path into
-three SymbiYosys proofs, one per stage type, each decided by k-induction.
+list head of the vector's id, and the list stage copies that head into
+entry 16 when it reads the list out. The list therefore holds the linear
+decision if list n reads the head that vector n wrote. Vector n takes slot
+n mod 5 and id n mod 128 and keeps its slot in every level. Four
+SymbiYosys proofs, run by ``make formal``, decide this by k-induction with
+the data path cut loose, because ids and the seed entry do not depend on
+distances or symbols:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "folder", "stage", "what is proved", "size", "induction depth"
 
-   * - folder
-     - stage under proof
-     - what is proved
-   * - ``dv/formal/kb_seed_prep``
-     - ``aly_kb_prep``
-     - Each accepted vector leaves the last stage exactly once, ten running edges after its acceptance. In that cycle the list head is written at its id with its ctx, layer count, ``seed_valid`` and seed, and it is forwarded to level 0 with the same id and slot (``a_prep_head_write``, ``a_prep_forward``, ``a_prep_head_data``).
-   * - ``dv/formal/kb_seed_level``
-     - ``aly_kb_level``, level 0 (task ``level0``) and level 1 (task ``level1``)
-     - In every slot, vector ids leave in the order they arrived and each leaves strictly after it arrived (``a_order_ids``, ``a_order_room``). Per slot, forwards and dones alternate on the way out and every done comes with a survivor (``a_order_out``).
-   * - ``dv/formal/kb_seed_list``
-     - ``aly_kb_list``
-     - List heads are read in slot rotation from slot 0, each slot in forward order (``a_list_head_order``). Every list on offer carries the ctx of the head read for it and, in entry 16, that head's seed with the symbols at and above 2L zeroed, or an all-zero entry without a seed (``a_list_seed``).
+   "``dv/formal/kb_seed_prep``", "``aly_kb_prep``", "each accepted vector leaves once, ten running edges after acceptance, with its list head written and its id and slot forwarded (``a_prep_head_write``, ``a_prep_forward``, ``a_prep_head_data``)", "``NUM_LAYERS`` 2", 3
+   "``dv/formal/kb_seed_level``", "``aly_kb_level``, tasks ``level0`` and ``level1``", "per slot, ids leave in arrival order and after arrival, forwards and dones alternate (``a_order_ids``, ``a_order_room``, ``a_order_out``)", "``NUM_LAYERS`` 2, K = 4", 2
+   "``dv/formal/kb_seed_list``", "``aly_kb_list``", "heads are read in slot rotation, and every list carries its head's ctx and seed (``a_list_head_order``, ``a_list_seed``)", "``NUM_LAYERS`` 2, K = 4, 8 lists queued", 2
+   "``dv/formal/kb_seed_head``", "``aly_kb`` with the stages as event counts", "no list head is overwritten before it is read (``a_flight_count``, ``a_flight_limit``, ``a_head_kept``)", "``NUM_LAYERS`` 2, K = 4", 2
 
-Each proof takes the inputs of its stage as assumptions. The same
-properties are assertions in the checkers (``a_prep_in_run``,
-``a_order_in``, ``a_list_in``), so every simulation with checkers checks
-them. The rules are:
-
-* a vector is taken only while the engine runs;
-* slot numbers are below 5, and a reservation finds a free store
-  (``up_slot_free``);
-* per slot, a forward and the done of that vector's last survivor
-  alternate, starting with the forward, and a done comes with a survivor
-  in lane 0, because the expansion takes its slot and store from the lanes;
-* level 0 gets its forward after the reservation made on acceptance.
-
-The level proof also assumes that every round of the top-two tree finds a
-candidate, which ``a_round_finds`` asserts in simulation. The strengthening
-invariants are asserted as well (``a_prep_valid``, ``a_prep_stage``,
-``a_order_state``, ``a_order_done_unique``, ``a_list_state``). They tie the
-shadow queues of the checker to the stage registers, for example the
-stores from a level's select pointer on hold the waiting ids of their slot
-in order.
-
-The proofs compose as follows. The preparation proof gives level 0 every
-vector with the id and slot of its acceptance, in acceptance order. Its
-root done follows one running edge after the forward with lane 0 set,
-which level 0's ``a_order_in`` checks in simulation. The output rules that each level proves are the input rules of the
-next level and of the list stage. By induction over the levels, the k-th
-vector forwarded to the list stage in slot s is vector 5k + s with id
-(5k + s) mod 128. The list stage reads heads in slot rotation from slot 0,
-so its n-th head read is at the id of vector n, and list n carries what
-that read returned.
-
-A fourth proof, ``dv/formal/kb_seed_head``, shows that no list head is
-overwritten before its list reads it. The list head of vector n + 128 goes
-to the same id as that of vector n, so the head write of every vector must
-come after the head read of the vector 128 older, in an earlier cycle. The
-proof keeps the acceptance logic and in-flight count of ``aly_kb`` and
-replaces the three stage types by the event counts that their own proofs
-give:
-
-* the preparation writes the head of an accepted vector within ten running
-  edges of its acceptance and never before it;
-* the list stage reads heads only of vectors that reached it, so never
-  more heads than vectors accepted;
-* a list is offered only after its head has landed, with at most two lists
-  started and not yet taken.
-
-From these and the rule that a vector is accepted only with fewer than 128
-in flight, k-induction proves that the in-flight count equals the vectors
-accepted and not taken, at most 128 (``a_flight_count``,
-``a_flight_limit``), and that at every head write the head writes so far
-lead the head reads by less than 128 (``a_head_kept``). Together with the
-order results above, read n is at the id of vector n, so it precedes write
-n + 128. ``aly_kb_checker`` asserts the same count rules in every
-simulation.
-
-The other joining step, that a forward between levels always finds a free
-store, is an assertion only. It depends on both sides of a stage boundary,
-because the sender launches a slot on ``down_slot_free`` one cycle before
-its forward arrives, and on the early reservation, which relies on when the
-selecting vector ends. ``a_seed_entry`` covers the whole path in
-simulation.
-
-All three proofs cut the data path loose, because ids and the seed entry
-do not depend on distances or symbols. The level proof leaves the top-two
-result, the parent stores, the row and path RAM outputs and the
-expansion's data outputs free. The list proof leaves the read data of the
-head RAM and of the list RAM free, and the checker follows the head word
-that was read. Run a proof from its folder with ``sby -f <folder>.sby``.
-The figures below were measured with ``/usr/bin/time`` under ``ulimit -v
-4000000``. The ``kb_seed_head`` time is the wall-clock time that SymbiYosys
-reported with the load average near 25, most of it spent elaborating the
-engine, and its memory is the peak of its cover task, which reaches a head
-write with 8 heads written and not yet read at step 12.
-
-.. list-table::
-   :header-rows: 1
-
-   * - proof
-     - size
-     - induction depth
-     - time
-     - peak memory
-   * - ``kb_seed_prep``
-     - ``NUM_LAYERS`` 2, any layer count and seed
-     - 3
-     - 8 s
-     - 57 MB
-   * - ``kb_seed_level level0``
-     - ``NUM_LAYERS`` 2, one parent, 4 stores
-     - 2
-     - 65 s
-     - 93 MB
-   * - ``kb_seed_level level1``
-     - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 4, 2 stores with the early reservation
-     - 2
-     - 14 s
-     - 103 MB
-   * - ``kb_seed_list``
-     - ``NUM_LAYERS`` 2, ``KBEST_MAX`` 4, output queue of 8 lists
-     - 2
-     - 57 s
-     - 329 MB
-   * - ``kb_seed_head``
-     - ``aly_kb`` with ``NUM_LAYERS`` 2 and ``KBEST_MAX`` 4, stages replaced by their event counts
-     - 2
-     - 65 s
-     - 366 MB
-
-The levels above level 1 differ from it only in data widths, which the
-proof leaves free, so level 1 stands for them, but they were not run.
-Larger K (8 and 16) and ``NUM_LAYERS`` above 2 have not been run.
-Also left out are the seed distance, which the unit tests compare with the
-model, the dispatcher's mapping of the lin item's seed into tree order, and
-progress, because every property here is a safety property. Each proof was
-shown to fail on a copy of its stage with one line broken. ``make formal``
-runs the four folders with the other proofs.
+Each proof takes the input rules of its stage as assumptions, and the same
+rules are checker assertions (``a_prep_in_run``, ``a_order_in``,
+``a_list_in``) in every simulation. The output rules of each level are the
+input rules of the next, so by induction over the levels list n reads the
+head of vector n. The step that joins two levels, that a forward always
+finds a free store, is an assertion only, and ``a_seed_entry`` covers the
+whole path in simulation. Levels above 1, K of 8 and 16 and ``NUM_LAYERS``
+above 2 have not been run.
