@@ -34,7 +34,7 @@ finding without a fix is also listed in ``known_issues.rst``.
      - DFT-spread 1 × 3,240. Draining an IDFT bank at one vector per 2 cycles makes a bank's cycle 24,043 cycles against 23,786 for two symbols.
      - high
      - Banks drain one vector per cycle, and single-layer samples pass aly_white and aly_lin at one per cycle.
-     - idft_cycles (aly_idft drains one vector per cycle, 1 × 3,240 symbols back to back every 6,136 cycles); white_rate (single-layer samples at one per cycle through aly_white); dfts_perf_target2 and perf_target2_dfts, full-slot DFT-spread runs at air rate with every LLR checked (worst 9,159 cycles for 1 × 3,240 and 8,918 for 4 × 1,200)
+     - idft_cycles (aly_idft drains one vector per cycle, transform of 1 × 3,240 in 5,789 cycles); white_rate (single-layer samples at one per cycle through aly_white); dfts_perf_target2 and perf_target2_dfts, full-slot DFT-spread runs at air rate with every LLR checked (worst 9,159 cycles for 1 × 3,240 and 8,918 for 4 × 1,200)
    * - R5
      - A one-port staging RAM needs 235,896 accesses in 166,500 cycles, one-port IDFT sub-banks halve the transform rate, and a 256-bit ring entry without a write mask needs a read-modify-write on every register write.
      - high

@@ -11,27 +11,14 @@ the ungated clock.
 Structure
 ---------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "module", "contents"
 
-   * - module
-     - contents
-   * - ``aly_cfg``
-     - register file, read multiplexer, tail and COMP_RD acceptance, input
-       credit, IRQ_STATUS, IRQ_ENABLE, ERROR_INFO and the interrupt flops
-   * - ``aly_cfg_port``
-     - AXI4-Lite channels: one holding register each for AW, W and AR,
-       the B and R registers, ordering of reads against writes, and the
-       software side of the ring RAM
-   * - ``aly_cfg_ring``
-     - the ring RAM (two ``aly_ram_1p`` of 256 × 32), bank arbitration and
-       the descriptor copy sequencer with its eight-word descriptor register
-   * - ``aly_cfg_check``
-     - field decode into ``job_t`` and the validation checks, one register
-       stage
-   * - ``aly_cfg_jobs``
-     - start decision, context reservation, RING_HEAD, JOB_SEQ, COMP_WR,
-       the context table, the start queue to ``aly_rd`` and the abort state
+   "``aly_cfg``", "register file, read multiplexer, tail and COMP_RD acceptance, input credit, IRQ_STATUS, IRQ_ENABLE, ERROR_INFO and the interrupt flops"
+   "``aly_cfg_port``", "AXI4-Lite channels: one holding register each for AW, W and AR, the B and R registers, ordering of reads against writes, and the software side of the ring RAM"
+   "``aly_cfg_ring``", "the ring RAM (two ``aly_ram_1p`` of 256 × 32), bank arbitration and the descriptor copy sequencer with its eight-word descriptor register"
+   "``aly_cfg_check``", "field decode into ``job_t`` and the validation checks, one register stage"
+   "``aly_cfg_jobs``", "start decision, context reservation, RING_HEAD, JOB_SEQ, COMP_WR, the context table, the start queue to ``aly_rd`` and the abort state"
 
 .. code-block:: text
 
@@ -47,37 +34,15 @@ Structure
 Parameters
 ----------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "parameter", "large", "small", "use"
 
-   * - parameter
-     - large
-     - small
-     - use
-   * - ``NUM_LAYERS``
-     - 4
-     - 2
-     - BUILD, LAYERS check
-   * - ``NUM_ANTENNAS``
-     - 8
-     - 4
-     - BUILD
-   * - ``NUM_ENGINES``
-     - 2
-     - 1
-     - BUILD
-   * - ``KBEST_MAX``
-     - 16
-     - 8
-     - BUILD[13], KBEST check
-   * - ``PRB_LIMIT``
-     - 273
-     - 106
-     - BUILD, PRB check
-   * - ``DFTS_EN``
-     - 1
-     - 0
-     - BUILD[12], MODE check
+   "``NUM_LAYERS``", "4", "2", "BUILD, LAYERS check"
+   "``NUM_ANTENNAS``", "8", "4", "BUILD"
+   "``NUM_ENGINES``", "2", "1", "BUILD"
+   "``KBEST_MAX``", "16", "8", "BUILD[13], KBEST check"
+   "``PRB_LIMIT``", "273", "106", "BUILD, PRB check"
+   "``DFTS_EN``", "1", "0", "BUILD[12], MODE check"
 
 Ports
 -----
@@ -92,27 +57,17 @@ The ports are those of the aly_cfg table in ``microarchitecture.rst``, plus
 ``s_axil_rdata`` (32), ``s_axil_rresp`` (2), ``s_axil_rvalid`` and
 ``s_axil_rready``. The remaining widths are:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "width"
 
-   * - port
-     - width
-   * - ``cfg_rd_credit``
-     - 20
-   * - ``rd_cfg_credit_take_count``
-     - 6
-   * - ``cfg_all_noise_floor_mant``, ``cfg_all_noise_floor_exp``
-     - 16, 8 (two's complement)
-   * - ``cfg_llr_clip``
-     - 7
-   * - ``cfg_wr_comp_base``, ``cfg_wr_comp_slot``
-     - 32 (bits [4:0] zero), 6
-   * - ``cfg_pm_engine_mode``, ``cfg_pm_gate_en``
-     - 2, 1
-   * - ``cfg_pm_idle``, ``cfg_pm_thresh_low``, ``cfg_pm_thresh_high``
-     - 16 each
-   * - ``pm_cfg_gate_open``, ``pm_cfg_engines_active``, ``pm_cfg_quiesce``
-     - 10, 2, 1
+   "``cfg_rd_credit``", "20"
+   "``rd_cfg_credit_take_count``", "6"
+   "``cfg_all_noise_floor_mant``, ``cfg_all_noise_floor_exp``", "16, 8 (two's complement)"
+   "``cfg_llr_clip``", "7"
+   "``cfg_wr_comp_base``, ``cfg_wr_comp_slot``", "32 (bits [4:0] zero), 6"
+   "``cfg_pm_engine_mode``, ``cfg_pm_gate_en``", "2, 1"
+   "``cfg_pm_idle``, ``cfg_pm_thresh_low``, ``cfg_pm_thresh_high``", "16 each"
+   "``pm_cfg_gate_open``, ``pm_cfg_engines_active``, ``pm_cfg_quiesce``", "10, 2, 1"
 
 ``cfg_wr_comp_slot`` is COMP_WR[5:0], the ring slot of the oldest record not
 yet acknowledged. Record n goes to slot ``seq[5:0]`` of its context, which is
@@ -132,24 +87,13 @@ executes once the R register is free or being emptied, and RVALID rises on
 the edge after the read is accepted. A ring read takes one more cycle,
 because the RAM has one cycle of latency.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "access, with BREADY and RREADY held high", "edges from the request handshake to the edge that raises the response", "accesses at most"
 
-   * - access, with BREADY and RREADY held high
-     - edges from the request handshake to the edge that raises the response
-     - accesses at most
-   * - register write
-     - 1
-     - 1 every 2 cycles
-   * - register read
-     - 1
-     - 1 every 2 cycles
-   * - ring write
-     - 1, or 2 if the bank is busy with a descriptor copy
-     - 1 every 2 cycles
-   * - ring read
-     - 2, or 3 if the bank is busy with a descriptor copy
-     - 1 every 3 cycles
+   "register write", "1", "1 every 2 cycles"
+   "register read", "1", "1 every 2 cycles"
+   "ring write", "1, or 2 if the bank is busy with a descriptor copy", "1 every 2 cycles"
+   "ring read", "2, or 3 if the bank is busy with a descriptor copy", "1 every 3 cycles"
 
 Address bits [1:0] and both PROT inputs are ignored. A write to a mapped
 read-only register is answered with OKAY and changes nothing. A read of the
@@ -167,29 +111,16 @@ Register timing
 A register write takes effect on the edge on which its BVALID rises. The
 cycle after that edge is cycle 1 in the table below.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "write", "visible effect"
 
-   * - write
-     - visible effect
-   * - RING_TAIL (doorbell) with ENABLE set and a job startable
-     - start decision in cycle 1, descriptor reads in cycles 2 to 9,
-       validation in cycle 11, commit at the end of cycle 12.
-       ``cfg_rd_start_valid``, RING_HEAD, JOB_SEQ and STATUS show the job
-       from cycle 13
-   * - CTRL.ENABLE set with jobs queued
-     - as the doorbell
-   * - CTRL.ENABLE cleared
-     - no decision from cycle 1. A job whose decision came earlier still
-       starts, so up to two jobs can start within the next 12 cycles
-   * - CTRL.ABORT
-     - ABORTING, ``cfg_rd_abort`` and RING_HEAD = RING_TAIL from cycle 1
-   * - COMP_RD
-     - used by the start decision from cycle 1
-   * - IRQ_STATUS, IRQ_ENABLE
-     - ``irq_done`` and ``irq_error`` follow from cycle 1
-   * - NOISE_FLOOR, LLR_CLIP, PM_CTRL, PM_IDLE, PM_THRESH
-     - outputs change from cycle 1
+   "RING_TAIL (doorbell) with ENABLE set and a job startable", "start decision in cycle 1, descriptor reads in cycles 2 to 9, validation in cycle 11, commit at the end of cycle 12. ``cfg_rd_start_valid``, RING_HEAD, JOB_SEQ and STATUS show the job from cycle 13"
+   "CTRL.ENABLE set with jobs queued", "as the doorbell"
+   "CTRL.ENABLE cleared", "no decision from cycle 1. A job whose decision came earlier still starts, so up to two jobs can start within the next 12 cycles"
+   "CTRL.ABORT", "ABORTING, ``cfg_rd_abort`` and RING_HEAD = RING_TAIL from cycle 1"
+   "COMP_RD", "used by the start decision from cycle 1"
+   "IRQ_STATUS, IRQ_ENABLE", "``irq_done`` and ``irq_error`` follow from cycle 1"
+   "NOISE_FLOOR, LLR_CLIP, PM_CTRL, PM_IDLE, PM_THRESH", "outputs change from cycle 1"
 
 Job start
 ---------
@@ -229,21 +160,13 @@ Contents of a context
 is stable until the context is freed. After a reset, contexts that have not
 been written hold undefined values.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "value"
 
-   * - field
-     - value
-   * - descriptor fields
-     - the raw field values, also those that the job ignores (MOD1 and
-       LLR_BASE1 without TWO_CW, KBEST and SEED on a linear job) and
-       those of an INVALID job
-   * - ``seq``
-     - JOB_SEQ at commit
-   * - ``slot``
-     - ring entry the descriptor was copied from
-   * - ``invalid``, ``field``
-     - set with the lowest failing code, else 0 and FIELD_NONE
+   "descriptor fields", "the raw field values, also those that the job ignores (MOD1 and LLR_BASE1 without TWO_CW, KBEST and SEED on a linear job) and those of an INVALID job"
+   "``seq``", "JOB_SEQ at commit"
+   "``slot``", "ring entry the descriptor was copied from"
+   "``invalid``, ``field``", "set with the lowest failing code, else 0 and FIELD_NONE"
 
 Completion
 ----------
@@ -311,28 +234,14 @@ tail given in ``interface.rst``.
 Buffers
 -------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "buffer", "depth", "reason"
 
-   * - buffer
-     - depth
-     - reason
-   * - AW, W and AR holding registers
-     - 1 each
-     - the register port needs no throughput
-   * - descriptor register
-     - 8 words
-     - one copy; the next copy's first word arrives after validation has
-       read the last word
-   * - validated job register
-     - 1
-     - commit the cycle after validation
-   * - copies decided and not committed
-     - 2
-     - decision to commit is 11 cycles, decisions are 8 cycles apart
-   * - start queue
-     - 8 tags
-     - one per context
+   "AW, W and AR holding registers", "1 each", "the register port needs no throughput"
+   "descriptor register", "8 words", "one copy; the next copy's first word arrives after validation has read the last word"
+   "validated job register", "1", "commit the cycle after validation"
+   "copies decided and not committed", "2", "decision to commit is 11 cycles, decisions are 8 cycles apart"
+   "start queue", "8 tags", "one per context"
 
 Reset
 -----

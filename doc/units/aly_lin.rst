@@ -26,38 +26,15 @@ rises.
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - logic
-     - gated clock and synchronized reset
-   * - ``gate_open``
-     - in
-     - logic
-     - registered open state of the gate; the input ready is ANDed with it
-   * - ``busy``
-     - out
-     - logic
-     - an item is in the pipeline or the output FIFO
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table; ``det_linear``, ``seed_en``, ``layers``, ``two_cw``,
-       ``mod0``, ``mod1`` and ``llr_scale`` are read
-   * - ``mmse_lin_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``eq_item_t``
-     - equalized REs and markers
-   * - ``lin_disp_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``lin_item_t``
-     - one item per input item, markers included
+   "``clk``, ``rst_n``", "in", "logic", "gated clock and synchronized reset"
+   "``gate_open``", "in", "logic", "registered open state of the gate; the input ready is ANDed with it"
+   "``busy``", "out", "logic", "an item is in the pipeline or the output FIFO"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table; ``det_linear``, ``seed_en``, ``layers``, ``two_cw``, ``mod0``, ``mod1`` and ``llr_scale`` are read"
+   "``mmse_lin_valid``, ``_ready``, ``_item``", "in, out, in", "``eq_item_t``", "equalized REs and markers"
+   "``lin_disp_valid``, ``_ready``, ``_item``", "out, in, out", "``lin_item_t``", "one item per input item, markers included"
 
 The parameter is ``NUM_LAYERS`` (4 or 2).
 
@@ -68,19 +45,13 @@ Every input item gives exactly one output item, in order, with the input's
 header and subcarrier. The payload depends on the job of the item's
 context, with L = ``layers``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "job", "payload"
 
-   * - job
-     - payload
-   * - linear (``det_linear`` set, or L = 1)
-     - LLRs of layers l < L, bits b0 to b(Qm−1); every other LLR and all seeds zero
-   * - seed (not linear, ``seed_en`` set)
-     - seeds of layers l < L; every other seed and all LLRs zero
-   * - any other
-     - zero
-   * - marker
-     - zero
+   "linear (``det_linear`` set, or L = 1)", "LLRs of layers l < L, bits b0 to b(Qm−1); every other LLR and all seeds zero"
+   "seed (not linear, ``seed_en`` set)", "seeds of layers l < L; every other seed and all LLRs zero"
+   "any other", "zero"
+   "marker", "zero"
 
 Layer l uses ``mod1`` when ``two_cw`` is set and l ≥ floor(L/2), and
 ``mod0`` otherwise, following the codeword split of 3GPP TS 36.211 Section
@@ -135,19 +106,13 @@ a threshold and M = 0, so a model can use either form.
 Latency and buffers
 -------------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "item", "figure"
 
-   * - item
-     - figure
-   * - input accepted to ``lin_disp_valid``
-     - 8 cycles when the output FIFO is empty
-   * - rate, linear item with more than one layer
-     - one item per 2 cycles
-   * - rate, every other item
-     - one item per cycle
-   * - output FIFO depth
-     - 9
+   "input accepted to ``lin_disp_valid``", "8 cycles when the output FIFO is empty"
+   "rate, linear item with more than one layer", "one item per 2 cycles"
+   "rate, every other item", "one item per cycle"
+   "output FIFO depth", "9"
 
 The credit check counts the seven pipeline stages and the item at the FIFO
 output, so a depth of 9 is the least that keeps one item per cycle flowing.

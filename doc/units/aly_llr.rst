@@ -16,45 +16,29 @@ item stays at the input until its last chunk has been issued, and its
 handshake completes with that chunk. Chunks of one item follow each other
 on consecutive cycles and are folded into one set of running minima.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "chunk", "list entries"
 
-   * - chunk
-     - list entries
-   * - 0
-     - 0, 1, 2, 3 and 16 (the seed path)
-   * - 1
-     - 4 to 8
-   * - 2
-     - 9 to 13
-   * - 3
-     - 14 and 15
+   "0", "0, 1, 2, 3 and 16 (the seed path)"
+   "1", "4 to 8"
+   "2", "9 to 13"
+   "3", "14 and 15"
 
 The last chunk issued is the highest one that holds a valid entry. A full
 list therefore takes one cycle at K = 4, two at K = 8 and four at K = 16,
 and the table under Stream rules gives every case.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "stage", "work"
 
-   * - stage
-     - work
-   * - issue
-     - chunk select, symbol energy and dimension bits of each lane
-   * - s1
-     - lane registers (distance, energy, bits)
-   * - s2
-     - metric m = d − E of each lane, bits by sorted position
-   * - s3
-     - minimum of lanes 0 to 3 for each bit and bit value
-   * - s4
-     - fold with lane 4 and with the running minima
-   * - s5
-     - D1 − D0 and clip decisions
-   * - s6
-     - product with LLR_SCALE
-   * - output
-     - rounding, saturation, clipping, natural layer order
+   "issue", "chunk select, symbol energy and dimension bits of each lane"
+   "s1", "lane registers (distance, energy, bits)"
+   "s2", "metric m = d − E of each lane, bits by sorted position"
+   "s3", "minimum of lanes 0 to 3 for each bit and bit value"
+   "s4", "fold with lane 4 and with the running minima"
+   "s5", "D1 − D0 and clip decisions"
+   "s6", "product with LLR_SCALE"
+   "output", "rounding, saturation, clipping, natural layer order"
 
 ``array_llr_ready`` is low while ``rst_n`` is low and rises no earlier than
 the first clock edge after its release. Every stage advances together and
@@ -68,60 +52,25 @@ item reaches it.
 Parameters
 ----------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "parameter", "large", "small", "meaning"
 
-   * - parameter
-     - large
-     - small
-     - meaning
-   * - ``NUM_LAYERS``
-     - 4
-     - 2
-     - most layers in a job, and layers at or above it are never computed
+   "``NUM_LAYERS``", "4", "2", "most layers in a job, and layers at or above it are never computed"
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``
-     - in
-     - logic
-     - gated clock of the unit
-   * - ``rst_n``
-     - in
-     - logic
-     - synchronized reset, active low
-   * - ``gate_open``
-     - in
-     - logic
-     - registered gate state, and ``array_llr_ready`` is low while it is low
-   * - ``busy``
-     - out
-     - logic
-     - an item is in the pipeline, a list is partly issued or the output is valid
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table, of which only ``llr_scale`` is used
-   * - ``cfg_llr_clip``
-     - in
-     - ``logic [6:0]``
-     - LLR_CLIP
-   * - ``array_llr_valid``, ``array_llr_ready``, ``array_llr_item``
-     - in, out, in
-     - ``list_item_t``
-     - candidate lists, bypass items and markers
-   * - ``llr_wr_valid``, ``llr_wr_ready``, ``llr_wr_item``
-     - out, in, out
-     - ``llr_item_t``
-     - one item per input item, in the same order
+   "``clk``", "in", "logic", "gated clock of the unit"
+   "``rst_n``", "in", "logic", "synchronized reset, active low"
+   "``gate_open``", "in", "logic", "registered gate state, and ``array_llr_ready`` is low while it is low"
+   "``busy``", "out", "logic", "an item is in the pipeline, a list is partly issued or the output is valid"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table, of which only ``llr_scale`` is used"
+   "``cfg_llr_clip``", "in", "``logic [6:0]``", "LLR_CLIP"
+   "``array_llr_valid``, ``array_llr_ready``, ``array_llr_item``", "in, out, in", "``list_item_t``", "candidate lists, bypass items and markers"
+   "``llr_wr_valid``, ``llr_wr_ready``, ``llr_wr_item``", "out, in, out", "``llr_item_t``", "one item per input item, in the same order"
 
 Arithmetic
 ----------
@@ -137,54 +86,13 @@ and above are ignored.
 Symbol energy. Each of the 2L levels contributes ENERGY(a) in ``dist_t``
 units, looked up by modulation and by the magnitude of a:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "modulation", "a = ±1", "±3", "±5", "±7", "±9", "±11", "±13", "±15"
 
-   * - modulation
-     - a = ±1
-     - ±3
-     - ±5
-     - ±7
-     - ±9
-     - ±11
-     - ±13
-     - ±15
-   * - QPSK
-     - 32
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - 16-QAM
-     - 6
-     - 58
-     -
-     -
-     -
-     -
-     -
-     -
-   * - 64-QAM
-     - 2
-     - 14
-     - 38
-     - 75
-     -
-     -
-     -
-     -
-   * - 256-QAM
-     - 0
-     - 3
-     - 9
-     - 18
-     - 30
-     - 46
-     - 64
-     - 85
+   "QPSK", "32", "", "", "", "", "", "", ""
+   "16-QAM", "6", "58", "", "", "", "", "", ""
+   "64-QAM", "2", "14", "38", "75", "", "", "", ""
+   "256-QAM", "0", "3", "9", "18", "30", "46", "64", "85"
 
 The sum E is at most 680. The metric m = d − E is a 25-bit signed value.
 
@@ -232,21 +140,14 @@ payload, after every item that came before it. ``array_llr_item`` must stay
 stable while ``array_llr_valid`` is high and ``array_llr_ready`` is low,
 because later chunks are read from it.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "item", "input cycles"
 
-   * - item
-     - input cycles
-   * - list with valid entries only among 0 to 3 and 16
-     - 1
-   * - list whose highest valid entry below 16 is 4 to 8
-     - 2
-   * - list whose highest valid entry below 16 is 9 to 13
-     - 3
-   * - list with entry 14 or 15 valid
-     - 4
-   * - bypass item or marker
-     - 1
+   "list with valid entries only among 0 to 3 and 16", "1"
+   "list whose highest valid entry below 16 is 4 to 8", "2"
+   "list whose highest valid entry below 16 is 9 to 13", "3"
+   "list with entry 14 or 15 valid", "4"
+   "bypass item or marker", "1"
 
 Power
 -----
@@ -261,18 +162,11 @@ Assertions
 
 ``aly_llr_checker`` is bound to every instance by ``aly_llr_bind``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "assertion", "rule"
 
-   * - assertion
-     - rule
-   * - ``a_sign``
-     - every LLR of a list has the sign of the best entry's bit, where zero agrees with either and the best entry is the valid entry with the smallest m (ties to the lowest index)
-   * - ``a_order``
-     - items and markers leave in the order they arrived
-   * - ``a_in_stable``, ``a_out_stable``
-     - a held item does not change on either stream
-   * - ``a_ready_gated``
-     - ``array_llr_ready`` is low while ``gate_open`` is low
-   * - ``a_bypass_room``, ``a_bypass_data``
-     - the bypass FIFO never overflows or runs dry
+   "``a_sign``", "every LLR of a list has the sign of the best entry's bit, where zero agrees with either and the best entry is the valid entry with the smallest m (ties to the lowest index)"
+   "``a_order``", "items and markers leave in the order they arrived"
+   "``a_in_stable``, ``a_out_stable``", "a held item does not change on either stream"
+   "``a_ready_gated``", "``array_llr_ready`` is low while ``gate_open`` is low"
+   "``a_bypass_room``, ``a_bypass_data``", "the bypass FIFO never overflows or runs dry"

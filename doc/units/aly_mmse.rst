@@ -36,105 +36,42 @@ the group at its head.
 Structure
 ---------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "module", "contents"
 
-   * - module
-     - contents
-   * - ``aly_mmse``
-     - stream control, group spacing, result reservations, marker delay
-       line, column and result FIFOs (``aly_fifo_ram``), output FIFO and
-       its routing, ``busy``, and with ``DFTS_EN`` the group mode and
-       header FIFOs, the ginv FIFO (``aly_fifo_ram``) and the ginv output
-       FIFO
-   * - ``aly_mmse_gram``
-     - column registers, two inner-product units, Gram matrix, capture of
-       a finished matrix into the first step
-   * - ``aly_mmse_step``
-     - one Cholesky step, instantiated once per layer of the build, with its
-       own ``aly_rsqrt``, the step tokens and the update schedule
-   * - ``aly_mmse_step_scale``
-     - scaling of the pivot row and the inverse column by the root, with
-       one or two multipliers shared by the entries
-   * - ``aly_mmse_step_lanes``
-     - operand selection and the complex product lanes of the Schur and
-       inverse updates
-   * - ``aly_mmse_step_update``
-     - carried columns of the state, their updates and the output state
-   * - ``aly_mmse_finish``
-     - diagonal of G^−1, bias, four ``aly_recip`` for the gain, weights B
-       at one antenna pair per cycle
-   * - ``aly_mmse_ginv``
-     - the entries of G^−1 above the diagonal with eight multipliers over
-       five cycles, built only with ``DFTS_EN``
-   * - ``aly_mmse_apply``
-     - per-RE projection u = B^H ỹ, half the antennas per cycle, and
-       equalization x̂ = V u
-   * - ``aly_mmse_pkg``
-     - internal formats and the result types
+   "``aly_mmse``", "stream control, group spacing, result reservations, marker delay line, column and result FIFOs (``aly_fifo_ram``), output FIFO and its routing, ``busy``, and with ``DFTS_EN`` the group mode and header FIFOs, the ginv FIFO (``aly_fifo_ram``) and the ginv output FIFO"
+   "``aly_mmse_gram``", "column registers, two inner-product units, Gram matrix, capture of a finished matrix into the first step"
+   "``aly_mmse_step``", "one Cholesky step, instantiated once per layer of the build, with its own ``aly_rsqrt``, the step tokens and the update schedule"
+   "``aly_mmse_step_scale``", "scaling of the pivot row and the inverse column by the root, with one or two multipliers shared by the entries"
+   "``aly_mmse_step_lanes``", "operand selection and the complex product lanes of the Schur and inverse updates"
+   "``aly_mmse_step_update``", "carried columns of the state, their updates and the output state"
+   "``aly_mmse_finish``", "diagonal of G^−1, bias, four ``aly_recip`` for the gain, weights B at one antenna pair per cycle"
+   "``aly_mmse_ginv``", "the entries of G^−1 above the diagonal with eight multipliers over five cycles, built only with ``DFTS_EN``"
+   "``aly_mmse_apply``", "per-RE projection u = B^H ỹ, half the antennas per cycle, and equalization x̂ = V u"
+   "``aly_mmse_pkg``", "internal formats and the result types"
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - logic
-     - gated clock and synchronized reset
-   * - ``gate_open``
-     - in
-     - logic
-     - registered open state of the gate; both input readies are ANDed with it
-   * - ``busy``
-     - out
-     - logic
-     - a column, group, marker or RE is held anywhere in the unit
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table; ``mode_dfts``, ``invalid``, ``det_linear``, ``seed_en``, ``layers`` and ``gran`` are read
-   * - ``rd_mmse_chan_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``chan_item_t``
-     - channel columns and markers
-   * - ``rd_mmse_re_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``re_item_t``
-     - REs and markers
-   * - ``mmse_lin_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``eq_item_t``
-     - one equalized item per RE item of a CP-OFDM job, markers included
-   * - ``mmse_idft_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``eq_item_t``
-     - one equalized item per RE item of a DFT-spread job, markers included
-   * - ``mmse_white_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``ginv_item_t``
-     - one group inverse per equalized channel group of a DFT-spread job, then the job's marker
+   "``clk``, ``rst_n``", "in", "logic", "gated clock and synchronized reset"
+   "``gate_open``", "in", "logic", "registered open state of the gate; both input readies are ANDed with it"
+   "``busy``", "out", "logic", "a column, group, marker or RE is held anywhere in the unit"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table; ``mode_dfts``, ``invalid``, ``det_linear``, ``seed_en``, ``layers`` and ``gran`` are read"
+   "``rd_mmse_chan_valid``, ``_ready``, ``_item``", "in, out, in", "``chan_item_t``", "channel columns and markers"
+   "``rd_mmse_re_valid``, ``_ready``, ``_item``", "in, out, in", "``re_item_t``", "REs and markers"
+   "``mmse_lin_valid``, ``_ready``, ``_item``", "out, in, out", "``eq_item_t``", "one equalized item per RE item of a CP-OFDM job, markers included"
+   "``mmse_idft_valid``, ``_ready``, ``_item``", "out, in, out", "``eq_item_t``", "one equalized item per RE item of a DFT-spread job, markers included"
+   "``mmse_white_valid``, ``_ready``, ``_item``", "out, in, out", "``ginv_item_t``", "one group inverse per equalized channel group of a DFT-spread job, then the job's marker"
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "parameter", "large build", "small build"
 
-   * - parameter
-     - large build
-     - small build
-   * - ``NUM_LAYERS``
-     - 4
-     - 2
-   * - ``NUM_ANTENNAS``
-     - 8
-     - 4
-   * - ``DFTS_EN``
-     - 1
-     - 0
+   "``NUM_LAYERS``", "4", "2"
+   "``NUM_ANTENNAS``", "8", "4"
+   "``DFTS_EN``", "1", "0"
 
 Without ``DFTS_EN`` the DFT-spread logic is not built, ``mmse_idft_valid``
 and ``mmse_white_valid`` are held low and their items are zero, and every
@@ -171,26 +108,13 @@ For a DFT-spread job the ginv output carries one item for each group whose
 first RE is equalized, in group order, and then one marker. The fields are
 set as follows.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "data item", "marker"
 
-   * - field
-     - data item
-     - marker
-   * - ``hdr``
-     - header of the group's column 0, with ``symbol_last`` taken from its
-       last column, so ``symbol_first`` marks the first group of a symbol
-       and ``symbol_last`` its last
-     - header of the job's RE marker, the same as on ``mmse_idft``
-   * - ``group``
-     - ``group`` of the channel columns
-     - zero
-   * - ``diag[l]``
-     - γ_ll for l below the job's layer count, else zero
-     - zero
-   * - ``off[off_index(i, j)]``
-     - γ_ij for i < j below the job's layer count, else zero
-     - zero
+   "``hdr``", "header of the group's column 0, with ``symbol_last`` taken from its last column, so ``symbol_first`` marks the first group of a symbol and ``symbol_last`` its last", "header of the job's RE marker, the same as on ``mmse_idft``"
+   "``group``", "``group`` of the channel columns", "zero"
+   "``diag[l]``", "γ_ll for l below the job's layer count, else zero", "zero"
+   "``off[off_index(i, j)]``", "γ_ij for i < j below the job's layer count, else zero", "zero"
 
 The marker of the ginv stream is the job's RE marker, because that is the
 marker that leaves on the eq stream. The channel marker only ends the
@@ -224,38 +148,19 @@ dropped RE belongs to a job whose channel marker is ABORTED.
 Flow control
 ------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "input", "accepted when ``gate_open`` is high and"
 
-   * - input
-     - accepted when ``gate_open`` is high and
-   * - channel column 0 of a group
-     - the previous column's inner products are issued or issuing, and fewer
-       than ``RESULT_DEPTH`` groups and markers are reserved
-   * - channel column j > 0
-     - the previous column's inner products are issued or issuing
-   * - last column of a group
-     - in addition, its final inner product will be issued at least 6
-       cycles after the previous group's
-   * - channel marker
-     - no inner product is pending and a reservation is free (a partial
-       group passes its reservation to the marker)
-   * - RE of a job without MMSE, or RE of a group already started
-     - no item was accepted in the previous cycle, and the output FIFO has
-       room for every item in flight
-   * - first RE of a group of a job without MMSE
-     - in addition, a complete group of the job has not yet been started, or
-       the job's channel marker has been accepted (the RE is then dropped)
-   * - RE marker of a job without MMSE
-     - in addition, that job's channel marker has been accepted
-   * - first RE of a group
-     - in addition, a group result is at the head of the result FIFO, or
-       the job's own channel marker is (the RE is then dropped and needs no
-       output room)
-   * - RE marker of a job with MMSE
-     - in addition, that job's channel marker is at the head of the result FIFO
-   * - first RE of a group, or RE marker, of a DFT-spread job
-     - in addition, the ginv output FIFO has room
+   "channel column 0 of a group", "the previous column's inner products are issued or issuing, and fewer than ``RESULT_DEPTH`` groups and markers are reserved"
+   "channel column j > 0", "the previous column's inner products are issued or issuing"
+   "last column of a group", "in addition, its final inner product will be issued at least 6 cycles after the previous group's"
+   "channel marker", "no inner product is pending and a reservation is free (a partial group passes its reservation to the marker)"
+   "RE of a job without MMSE, or RE of a group already started", "no item was accepted in the previous cycle, and the output FIFO has room for every item in flight"
+   "first RE of a group of a job without MMSE", "in addition, a complete group of the job has not yet been started, or the job's channel marker has been accepted (the RE is then dropped)"
+   "RE marker of a job without MMSE", "in addition, that job's channel marker has been accepted"
+   "first RE of a group", "in addition, a group result is at the head of the result FIFO, or the job's own channel marker is (the RE is then dropped and needs no output room)"
+   "RE marker of a job with MMSE", "in addition, that job's channel marker is at the head of the result FIFO"
+   "first RE of a group, or RE marker, of a DFT-spread job", "in addition, the ginv output FIFO has room"
 
 A reservation is taken when column 0 of a group, or a marker that follows a
 complete group, is accepted, and it is returned when the group or marker
@@ -272,37 +177,22 @@ Cholesky steps at least 6 cycles apart.
 Latency and buffers
 -------------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "item", "figure"
 
-   * - item
-     - figure
-   * - group, last column accepted to result in the FIFO
-     - floor(j/2) + 1 issue cycles, then 12 + 12 · ``NUM_LAYERS`` cycles (62 for the large build at j = 3)
-   * - channel marker accepted to result FIFO
-     - 12 + 12 · ``NUM_LAYERS`` cycles
-   * - result written to the head of an empty result FIFO
-     - 2 cycles
-   * - RE accepted to ``mmse_lin_valid`` or ``mmse_idft_valid``
-     - 8 cycles when the output FIFO is empty
-   * - first RE of a group, or RE marker, accepted to ``mmse_white_valid``
-     - 1 cycle when the ginv output FIFO is empty
-   * - group rate
-     - one per 6 cycles
-   * - RE rate
-     - one item (RE or marker) per 2 cycles
-   * - ``RESULT_DEPTH``
-     - ceil((18 + 12 · ``NUM_LAYERS``) / 6) + 2, that is 13 (large) and 9 (small)
-   * - column FIFO depth
-     - floor((5 + 12 · ``NUM_LAYERS`` + ``NUM_ANTENNAS`` / 2) / 6) + 1, that is 10 and 6
-   * - output FIFO depth
-     - 8
-   * - ginv FIFO depth (``DFTS_EN``)
-     - ``RESULT_DEPTH``
-   * - group mode and header FIFO depth (``DFTS_EN``)
-     - floor((12 + 12 · ``NUM_LAYERS``) / 6) + 1, that is 11 (large)
-   * - ginv output FIFO depth (``DFTS_EN``)
-     - 2
+   "group, last column accepted to result in the FIFO", "floor(j/2) + 1 issue cycles, then 12 + 12 · ``NUM_LAYERS`` cycles (62 for the large build at j = 3)"
+   "channel marker accepted to result FIFO", "12 + 12 · ``NUM_LAYERS`` cycles"
+   "result written to the head of an empty result FIFO", "2 cycles"
+   "RE accepted to ``mmse_lin_valid`` or ``mmse_idft_valid``", "8 cycles when the output FIFO is empty"
+   "first RE of a group, or RE marker, accepted to ``mmse_white_valid``", "1 cycle when the ginv output FIFO is empty"
+   "group rate", "one per 6 cycles"
+   "RE rate", "one item (RE or marker) per 2 cycles"
+   "``RESULT_DEPTH``", "ceil((18 + 12 · ``NUM_LAYERS``) / 6) + 2, that is 13 (large) and 9 (small)"
+   "column FIFO depth", "floor((5 + 12 · ``NUM_LAYERS`` + ``NUM_ANTENNAS`` / 2) / 6) + 1, that is 10 and 6"
+   "output FIFO depth", "8"
+   "ginv FIFO depth (``DFTS_EN``)", "``RESULT_DEPTH``"
+   "group mode and header FIFO depth (``DFTS_EN``)", "floor((12 + 12 · ``NUM_LAYERS``) / 6) + 1, that is 11 (large)"
+   "ginv output FIFO depth (``DFTS_EN``)", "2"
 
 The projection multipliers serve the lower half of the antennas in the
 first cycle of an RE and the upper half in the second, which is why items
@@ -315,21 +205,12 @@ unpacks them after it, with zeros in the other lanes. A RAM of more than
 4,096 bits maps to register-file macros and a smaller one is built from
 flops, as the table shows.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "FIFO", "large build, depth × width", "small build, depth × width"
 
-   * - FIFO
-     - large build, depth × width
-     - small build, depth × width
-   * - column
-     - 10 × 1,155, 26 macros
-     - 6 × 291, flops
-   * - result
-     - 13 × 2,207, 48 macros
-     - 9 × 619, 14 macros
-   * - ginv (``DFTS_EN``)
-     - 13 × 444, 10 macros
-     - not built
+   "column", "10 × 1,155, 26 macros", "6 × 291, flops"
+   "result", "13 × 2,207, 48 macros", "9 × 619, 14 macros"
+   "ginv (``DFTS_EN``)", "13 × 444, 10 macros", "not built"
 
 The head entry is held in the RAM's
 output register and stays counted until it is popped. A pop that leaves
@@ -355,36 +236,17 @@ layer count and R is ``NUM_ANTENNAS``. Layers at or beyond L take no part:
 their outputs are zero and they do not change the results of the other
 layers.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "quantity", "width, fraction bits", "range"
 
-   * - quantity
-     - width, fraction bits
-     - range
-   * - h, y (input samples)
-     - 18 signed, 9
-     - ``sample_t``
-   * - Gram and trailing matrix S
-     - 41 signed, 18
-     - exact
-   * - R (off-diagonal)
-     - 25 signed, 14
-     - saturated
-   * - N (negated inverse sums)
-     - 25 signed, 14
-     - saturated
-   * - V (inverse factor)
-     - 26 signed, 24
-     - diagonal in (0, 1], off-diagonal saturated
-   * - d (diagonal of G^−1)
-     - 32 unsigned, 24
-     - exact
-   * - B (weights)
-     - 24 signed, 22
-     - saturated
-   * - u (projection)
-     - 26 signed, 14
-     - saturated
+   "h, y (input samples)", "18 signed, 9", "``sample_t``"
+   "Gram and trailing matrix S", "41 signed, 18", "exact"
+   "R (off-diagonal)", "25 signed, 14", "saturated"
+   "N (negated inverse sums)", "25 signed, 14", "saturated"
+   "V (inverse factor)", "26 signed, 24", "diagonal in (0, 1], off-diagonal saturated"
+   "d (diagonal of G^−1)", "32 unsigned, 24", "exact"
+   "B (weights)", "24 signed, 22", "saturated"
+   "u (projection)", "26 signed, 14", "saturated"
 
 Gram matrix. For i ≤ j < L,
 
@@ -536,21 +398,14 @@ with L layers, pivot k < L and t = L − 1 − k trailing columns makes
 t² + t + 2kt lane loads and 2(L − 1) scale products, and a step with
 k ≥ L makes none and does not start its root.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "registers checked", "checker"
 
-   * - registers checked
-     - checker
-   * - Gram column buffer and products per absent antenna, load enable of each absent column of the Cholesky input
-     - ``aly_mmse_gram_checker``
-   * - load enables of the root, row entries, inverse column, carried and output entries per absent column, and load counts of the source, scale product and lane registers of every Cholesky step
-     - ``aly_mmse_step_checker``
-   * - squares, diagonal terms, diagonal, bias, inverse factor, weight products and weights per absent layer, weights per absent antenna
-     - ``aly_mmse_finish_checker``
-   * - RE samples per absent antenna, weights, projection products, partial sums, projections and equalizer products per absent layer
-     - ``aly_mmse_apply_checker``
-   * - products and terms of terms with an absent column, entries with an absent column
-     - ``aly_mmse_ginv_checker``
+   "Gram column buffer and products per absent antenna, load enable of each absent column of the Cholesky input", "``aly_mmse_gram_checker``"
+   "load enables of the root, row entries, inverse column, carried and output entries per absent column, and load counts of the source, scale product and lane registers of every Cholesky step", "``aly_mmse_step_checker``"
+   "squares, diagonal terms, diagonal, bias, inverse factor, weight products and weights per absent layer, weights per absent antenna", "``aly_mmse_finish_checker``"
+   "RE samples per absent antenna, weights, projection products, partial sums, projections and equalizer products per absent layer", "``aly_mmse_apply_checker``"
+   "products and terms of terms with an absent column, entries with an absent column", "``aly_mmse_ginv_checker``"
 
 Verification
 ------------
@@ -565,27 +420,15 @@ bench also runs as ``mmse_small`` with the small build's parameters
 lanes the build lacks and expects the results of a four-antenna model.
 You run both with ``dv/tb/run_unit_tests.sh mmse_``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "test", "stimulus"
 
-   * - test
-     - stimulus
-   * - ``mmse_random``
-     - CP-OFDM jobs of every detector, DFT-spread jobs and INVALID jobs, 1 to
-       4 layers, every granularity, random gaps and backpressure on all
-       three outputs
-   * - ``mmse_dfts``
-     - DFT-spread jobs with a ginv output that is ready 15% of the time
-   * - ``mmse_corners``
-     - zero, saturated and identical-column channels
-   * - ``mmse_abort``
-     - jobs cut at any RE and any channel column, partial groups included,
-       with ABORTED markers
-   * - ``mmse_reset``
-     - reset at a random cycle under traffic, three times, then a full run
-   * - ``mmse_rate``
-     - a 4-layer DFT-spread job and the same CP-OFDM job at granularity 2
-       and 12, which must take the same number of cycles
+   "``mmse_random``", "CP-OFDM jobs of every detector, DFT-spread jobs and INVALID jobs, 1 to 4 layers, every granularity, random gaps and backpressure on all three outputs"
+   "``mmse_dfts``", "DFT-spread jobs with a ginv output that is ready 15% of the time"
+   "``mmse_corners``", "zero, saturated and identical-column channels"
+   "``mmse_abort``", "jobs cut at any RE and any channel column, partial groups included, with ABORTED markers"
+   "``mmse_reset``", "reset at a random cycle under traffic, three times, then a full run"
+   "``mmse_rate``", "a 4-layer DFT-spread job and the same CP-OFDM job at granularity 2 and 12, which must take the same number of cycles"
 
 ``mmse_small`` runs ``mmse_random``, ``mmse_corners``, ``mmse_abort`` and
 ``mmse_reset`` with CP-OFDM jobs of 1 or 2 layers.
@@ -597,21 +440,12 @@ and 1,208 at granularity 12, in both modes.
 Flop and RAM bits
 -----------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "build", "flop bits", "register-file macros"
 
-   * - build
-     - flop bits
-     - register-file macros
-   * - large, ``DFTS_EN`` set
-     - 40,424
-     - 84
-   * - large, ``DFTS_EN`` clear
-     - 38,184
-     - 74
-   * - small
-     - 18,378
-     - 14
+   "large, ``DFTS_EN`` set", "40,424", "84"
+   "large, ``DFTS_EN`` clear", "38,184", "74"
+   "small", "18,378", "14"
 
 The figures are measured with aly_mmse as top, from the repository root,
 with the parameters of each row passed as ``-G`` options to ``read_slang``.

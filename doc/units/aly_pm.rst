@@ -20,89 +20,28 @@ document covers how it is built and what every unit must do for it.
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "width", "meaning"
 
-   * - port
-     - dir
-     - width
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - 1
-     - ungated clock, synchronized reset
-   * - ``test_en``
-     - in
-     - 1
-     - passed to every ``aly_clock_gate``; forces its clock through
-   * - ``cfg_pm_engine_mode``
-     - in
-     - 2
-     - PM_CTRL.ENGINE_MODE
-   * - ``cfg_pm_gate_en``
-     - in
-     - 1
-     - PM_CTRL.GATE_EN
-   * - ``cfg_pm_idle``
-     - in
-     - 16
-     - PM_IDLE
-   * - ``cfg_pm_thresh_low``, ``cfg_pm_thresh_high``
-     - in
-     - 16
-     - PM_THRESH.LOW and HIGH
-   * - ``cfg_all_job``, ``cfg_all_ctx_busy``
-     - in
-     - ``NUM_CTX`` contexts
-     - context table and context ownership
-   * - ``cfg_rd_credit``
-     - in
-     - 20
-     - INPUT_CREDIT
-   * - ``qr_disp_valid``, ``qr_disp_ready``, ``qr_disp_hdr``
-     - in
-     - 1, 1, ``item_hdr_t``
-     - the rot stream handshake into the dispatcher, observed
-   * - ``unit_wake``
-     - in
-     - ``NUM_GATED``
-     - per unit, the OR of the unit's input valids
-   * - ``unit_busy``
-     - in
-     - ``NUM_GATED``
-     - per unit, its ``busy`` output
-   * - ``unit_clk``
-     - out
-     - ``NUM_GATED``
-     - per unit, the gated clock
-   * - ``unit_gate_open``
-     - out
-     - ``NUM_GATED``
-     - per unit, the registered open state (the unit's ``gate_open``)
-   * - ``pm_array_engine_enable``
-     - out
-     - ``ENGINES_MAX``
-     - engines the dispatcher may give new vectors
-   * - ``pm_all_dfts_enable``
-     - out
-     - 1
-     - the DFT-spread path may be given new items (PM_STATUS.DFTS_ON)
-   * - ``pm_cfg_gate_open``
-     - out
-     - ``NUM_GATED``
-     - PM_STATUS[9:0], equal to ``unit_gate_open``
-   * - ``pm_cfg_engines_active``
-     - out
-     - 2
-     - PM_STATUS.ENGINES
-   * - ``pm_cfg_quiesce``
-     - out
-     - 1
-     - PM_STATUS.QUIESCE
-   * - ``pm_cfg_load_high``
-     - out
-     - 1
-     - PM_STATUS.LOAD_HIGH
+   "``clk``, ``rst_n``", "in", "1", "ungated clock, synchronized reset"
+   "``test_en``", "in", "1", "passed to every ``aly_clock_gate``; forces its clock through"
+   "``cfg_pm_engine_mode``", "in", "2", "PM_CTRL.ENGINE_MODE"
+   "``cfg_pm_gate_en``", "in", "1", "PM_CTRL.GATE_EN"
+   "``cfg_pm_idle``", "in", "16", "PM_IDLE"
+   "``cfg_pm_thresh_low``, ``cfg_pm_thresh_high``", "in", "16", "PM_THRESH.LOW and HIGH"
+   "``cfg_all_job``, ``cfg_all_ctx_busy``", "in", "``NUM_CTX`` contexts", "context table and context ownership"
+   "``cfg_rd_credit``", "in", "20", "INPUT_CREDIT"
+   "``qr_disp_valid``, ``qr_disp_ready``, ``qr_disp_hdr``", "in", "1, 1, ``item_hdr_t``", "the rot stream handshake into the dispatcher, observed"
+   "``unit_wake``", "in", "``NUM_GATED``", "per unit, the OR of the unit's input valids"
+   "``unit_busy``", "in", "``NUM_GATED``", "per unit, its ``busy`` output"
+   "``unit_clk``", "out", "``NUM_GATED``", "per unit, the gated clock"
+   "``unit_gate_open``", "out", "``NUM_GATED``", "per unit, the registered open state (the unit's ``gate_open``)"
+   "``pm_array_engine_enable``", "out", "``ENGINES_MAX``", "engines the dispatcher may give new vectors"
+   "``pm_all_dfts_enable``", "out", "1", "the DFT-spread path may be given new items (PM_STATUS.DFTS_ON)"
+   "``pm_cfg_gate_open``", "out", "``NUM_GATED``", "PM_STATUS[9:0], equal to ``unit_gate_open``"
+   "``pm_cfg_engines_active``", "out", "2", "PM_STATUS.ENGINES"
+   "``pm_cfg_quiesce``", "out", "1", "PM_STATUS.QUIESCE"
+   "``pm_cfg_load_high``", "out", "1", "PM_STATUS.LOAD_HIGH"
 
 Every per-unit vector is indexed by ``unit_e``. The parameters are
 ``NUM_ENGINES`` (1 or 2) and ``DFTS_EN``. A unit that the build lacks
@@ -128,19 +67,13 @@ without waiting for PM_IDLE. A unit being reopened has its gate opened on
 the next edge whatever its wake and busy. GATE_EN clear keeps every gate
 open in both cases.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "situation in cycle n", "``unit_gate_open`` in cycle n + 1"
 
-   * - situation in cycle n
-     - ``unit_gate_open`` in cycle n + 1
-   * - wake or busy high, or GATE_EN clear, or a reopen in progress
-     - high
-   * - wake and busy low, GATE_EN set, unit quiesced or not fed
-     - low
-   * - wake and busy low in cycles n − PM_IDLE + 1 to n, GATE_EN set, unit fed
-     - low
-   * - otherwise
-     - unchanged
+   "wake or busy high, or GATE_EN clear, or a reopen in progress", "high"
+   "wake and busy low, GATE_EN set, unit quiesced or not fed", "low"
+   "wake and busy low in cycles n − PM_IDLE + 1 to n, GATE_EN set, unit fed", "low"
+   "otherwise", "unchanged"
 
 The clock of a closed gate has no edges. The unit must AND each of its input
 readies with ``gate_open``, so no handshake completes on an edge that the
@@ -157,21 +90,12 @@ running total, so it never reads the ring or searches the context table.
 Three events change them, each taken through a register stage so that no
 cycle holds more than one add per operand path:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "event", "seen as", "effect"
 
-   * - event
-     - seen as
-     - effect
-   * - job start
-     - a bit of ``cfg_all_ctx_busy`` rising; the context's job is already in ``cfg_all_job``
-     - 12 · PRB · SYMBOLS · K/2 loaded into the context's counter and added to the total, for a valid unpaced K-best job, else 0
-   * - RE passed to an engine
-     - ``qr_disp_valid`` and ``qr_disp_ready`` with a data item of a valid unpaced K-best job
-     - K/2 taken from the context's counter and from the total
-   * - record written
-     - a bit of ``cfg_all_ctx_busy`` falling
-     - the context's counter cleared and its value taken from the total
+   "job start", "a bit of ``cfg_all_ctx_busy`` rising; the context's job is already in ``cfg_all_job``", "12 · PRB · SYMBOLS · K/2 loaded into the context's counter and added to the total, for a valid unpaced K-best job, else 0"
+   "RE passed to an engine", "``qr_disp_valid`` and ``qr_disp_ready`` with a data item of a valid unpaced K-best job", "K/2 taken from the context's counter and from the total"
+   "record written", "a bit of ``cfg_all_ctx_busy`` falling", "the context's counter cleared and its value taken from the total"
 
 At most one job starts every 8 cycles, so one start pipeline serves every
 context. The product PRB · SYMBOLS is one 9 × 4 multiply, and the factor 12
@@ -189,29 +113,13 @@ Quiesce
 Each ``aly_pm_quiesce`` holds a state and drives the enable of its unit
 group and the open and close requests of the group's gates.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "state", "enable", "gate request", "leaves when"
 
-   * - state
-     - enable
-     - gate request
-     - leaves when
-   * - ON
-     - high
-     - none (idle rule)
-     - the group is no longer wanted, to DRAIN
-   * - DRAIN
-     - low
-     - close when idle
-     - a cycle in which every wake and busy of the group is low, to OFF
-   * - OFF
-     - low
-     - close when idle
-     - the group is wanted, to WAKE
-   * - WAKE
-     - low
-     - open
-     - every gate of the group has its registered open state high, to ON
+   "ON", "high", "none (idle rule)", "the group is no longer wanted, to DRAIN"
+   "DRAIN", "low", "close when idle", "a cycle in which every wake and busy of the group is low, to OFF"
+   "OFF", "low", "close when idle", "the group is wanted, to WAKE"
+   "WAKE", "low", "open", "every gate of the group has its registered open state high, to ON"
 
 QUIESCE (PM_STATUS[20]) is the OR over the instances of state DRAIN or WAKE.
 Engine 1 is wanted when the engine count of ``interface.rst`` is two, and
@@ -264,39 +172,18 @@ A lane that is not loaded keeps its old value, which no later stage reads
 for that job. Each check below asserts that the registers keep their value
 on every edge on which their stage loads an item whose job lacks the lane.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "unit", "registers checked", "checker"
 
-   * - unit
-     - registers checked
-     - checker
-   * - aly_lin
-     - stage 0 and stage 1 operands per layer
-     - ``aly_lin_checker``
-   * - aly_llr
-     - symbol bits per tree level, and every per-slot register of stages 2 to 6 per sorted position
-     - ``aly_llr_checker``
-   * - aly_qr
-     - norm and cross products, norm sums and rounded norms per column of every step, and the cross sums and Gram entries of every column pair
-     - ``aly_qr_step_checker``
-   * - aly_qr
-     - rotator products and sums per sorted position
-     - ``aly_qr_rotate_checker``
-   * - aly_mmse
-     - Gram products and column buffer per antenna, Cholesky input load enable per layer
-     - ``aly_mmse_gram_checker``
-   * - aly_mmse
-     - load enables of the Cholesky steps per absent column, and load counts of their shared registers
-     - ``aly_mmse_step_checker``
-   * - aly_mmse
-     - finish, weight, projection and equalization operands per layer
-     - ``aly_mmse_finish_checker``, ``aly_mmse_apply_checker``
-   * - aly_mmse
-     - group inverse operands per layer
-     - ``aly_mmse_ginv_checker``
-   * - aly_white
-     - group sums, slot lanes, solver D, S and V, bias, gain and channel column, and apply-stage operands per layer
-     - ``aly_white_checker``
+   "aly_lin", "stage 0 and stage 1 operands per layer", "``aly_lin_checker``"
+   "aly_llr", "symbol bits per tree level, and every per-slot register of stages 2 to 6 per sorted position", "``aly_llr_checker``"
+   "aly_qr", "norm and cross products, norm sums and rounded norms per column of every step, and the cross sums and Gram entries of every column pair", "``aly_qr_step_checker``"
+   "aly_qr", "rotator products and sums per sorted position", "``aly_qr_rotate_checker``"
+   "aly_mmse", "Gram products and column buffer per antenna, Cholesky input load enable per layer", "``aly_mmse_gram_checker``"
+   "aly_mmse", "load enables of the Cholesky steps per absent column, and load counts of their shared registers", "``aly_mmse_step_checker``"
+   "aly_mmse", "finish, weight, projection and equalization operands per layer", "``aly_mmse_finish_checker``, ``aly_mmse_apply_checker``"
+   "aly_mmse", "group inverse operands per layer", "``aly_mmse_ginv_checker``"
+   "aly_white", "group sums, slot lanes, solver D, S and V, bias, gain and channel column, and apply-stage operands per layer", "``aly_white_checker``"
 
 Target 4 measurement
 --------------------
@@ -307,27 +194,14 @@ load is the slot of target 1: 3,276 subcarriers, 12 data symbols, 4 layers,
 256-QAM, K = 8, in 0.5 ms (166,500 cycles). One-third load is that slot
 at one third of the bandwidth, with its input paced at air rate:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "parameter", "CP-OFDM", "DFT-spread"
 
-   * - parameter
-     - CP-OFDM
-     - DFT-spread
-   * - allocation
-     - 91 PRB (1,092 subcarriers)
-     - 90 PRB (1,080 subcarriers, the largest valid size up to one third)
-   * - layers, modulation, K
-     - 4, 256-QAM, K = 8
-     - 4, 256-QAM, K = 8
-   * - symbols per slot
-     - 12 data symbols, one job per slot with PACED set
-     - 12 data symbols, one job per slot with PACED set
-   * - pacing
-     - symbol s of a slot credited at cycle 11,893 · s after the slot starts
-     - the same
-   * - engine mode
-     - 0 (load-driven), GATE_EN set, PM_IDLE 16
-     - the same
+   "allocation", "91 PRB (1,092 subcarriers)", "90 PRB (1,080 subcarriers, the largest valid size up to one third)"
+   "layers, modulation, K", "4, 256-QAM, K = 8", "4, 256-QAM, K = 8"
+   "symbols per slot", "12 data symbols, one job per slot with PACED set", "12 data symbols, one job per slot with PACED set"
+   "pacing", "symbol s of a slot credited at cycle 11,893 · s after the slot starts", "the same"
+   "engine mode", "0 (load-driven), GATE_EN set, PM_IDLE 16", "the same"
 
 The symbol period of 11,893 cycles is 166,500 / 14 rounded up, so the 12
 data symbols end within the slot and the last two symbol periods carry no

@@ -23,41 +23,16 @@ pairs each RE with the group at the head of that queue.
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - logic
-     - gated clock and synchronized reset
-   * - ``gate_open``
-     - in
-     - logic
-     - registered open state of the gate; both input readies are ANDed with it
-   * - ``busy``
-     - out
-     - logic
-     - an item is held anywhere in the unit, including the result queue
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table; ``mode_dfts``, ``det_linear``, ``layers`` and ``gran`` are read
-   * - ``rd_qr_chan_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``chan_item_t``
-     - channel columns and markers
-   * - ``rd_qr_re_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``re_item_t``
-     - REs and markers
-   * - ``qr_disp_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``rot_item_t``
-     - one rotated item per RE item, markers included, except REs dropped after an abort
+   "``clk``, ``rst_n``", "in", "logic", "gated clock and synchronized reset"
+   "``gate_open``", "in", "logic", "registered open state of the gate; both input readies are ANDed with it"
+   "``busy``", "out", "logic", "an item is held anywhere in the unit, including the result queue"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table; ``mode_dfts``, ``det_linear``, ``layers`` and ``gran`` are read"
+   "``rd_qr_chan_valid``, ``_ready``, ``_item``", "in, out, in", "``chan_item_t``", "channel columns and markers"
+   "``rd_qr_re_valid``, ``_ready``, ``_item``", "in, out, in", "``re_item_t``", "REs and markers"
+   "``qr_disp_valid``, ``_ready``, ``_item``", "out, in, out", "``rot_item_t``", "one rotated item per RE item, markers included, except REs dropped after an abort"
 
 The parameters are ``NUM_LAYERS`` (4 or 2) and ``NUM_ANTENNAS`` (8 or 4).
 Lanes of the packed types beyond these sizes are driven as zero.
@@ -162,23 +137,15 @@ Arithmetic
 
 The formats below are in addition to those of the numerical specification.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "quantity", "format"
 
-   * - quantity
-     - format
-   * - working entry a
-     - 24 bits signed, 12 fraction
-   * - unit vector entry q
-     - 18 bits signed, 16 fraction
-   * - squared norm N and Gram entry G
-     - exact, 24 fraction
-   * - rsqrt input X
-     - 40 bits unsigned, 18 fraction
-   * - rounded Gram entry g
-     - 41 bits signed, 12 fraction
-   * - projection r
-     - 24 bits signed, 12 fraction
+   "working entry a", "24 bits signed, 12 fraction"
+   "unit vector entry q", "18 bits signed, 16 fraction"
+   "squared norm N and Gram entry G", "exact, 24 fraction"
+   "rsqrt input X", "40 bits unsigned, 18 fraction"
+   "rounded Gram entry g", "41 bits signed, 12 fraction"
+   "projection r", "24 bits signed, 12 fraction"
 
 Real and imaginary parts are rounded and saturated separately. Products and
 sums are exact until a ``rnd`` or ``sat`` is applied.
@@ -228,27 +195,14 @@ Q and row of R multiplied by the phase that makes R's diagonal real and
 positive. ỹ is the RE's samples divided by 512, and R_hw and y_hw are the
 output fields divided by 512. With ‖A‖ the spectral norm of A:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "check", "bound", "largest seen"
 
-   * - check
-     - bound
-     - largest seen
-   * - every entry of R_hw − R
-     - 2^−7 ‖A‖
-     - 1.9 · 10^−3 ‖A‖
-   * - every entry of R_hw^H R_hw − A^H A
-     - 2^−8 ‖A‖²
-     - 1.0 · 10^−3 ‖A‖²
-   * - every entry of y_hw − Q1^H ỹ
-     - 2^−9 ‖A‖ max(1, ‖ỹ‖)
-     - 4.6 · 10^−4 ‖A‖ max(1, ‖ỹ‖)
-   * - r_diag_inv / 2^17 − 1 / R_kk
-     - 2^−7
-     - 2.0 · 10^−3
-   * - r_diag
-     - at least 2^9 (R_kk ≥ 1)
-     -
+   "every entry of R_hw − R", "2^−7 ‖A‖", "1.9 · 10^−3 ‖A‖"
+   "every entry of R_hw^H R_hw − A^H A", "2^−8 ‖A‖²", "1.0 · 10^−3 ‖A‖²"
+   "every entry of y_hw − Q1^H ỹ", "2^−9 ‖A‖ max(1, ‖ỹ‖)", "4.6 · 10^−4 ‖A‖ max(1, ‖ỹ‖)"
+   "r_diag_inv / 2^17 − 1 / R_kk", "2^−7", "2.0 · 10^−3"
+   "r_diag", "at least 2^9 (R_kk ≥ 1)", ""
 
 The second row checks the whole augmented matrix without Q, because
 R^H R = H̃^H H̃ + I holds exactly when Q1 R rebuilds H̃ and Q2 R rebuilds
@@ -265,39 +219,18 @@ second column's residual is the small difference of two large vectors.
 Timing and buffers
 ------------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "figure", "large build", "small build"
 
-   * - figure
-     - large build
-     - small build
-   * - beats per decomposition (rows / 2)
-     - 6
-     - 3
-   * - decomposition interval
-     - 6 cycles
-     - 6 cycles
-   * - latency of one step, first beat in to first beat out
-     - 21 cycles
-     - 18 cycles
-   * - last column accepted to group at the head of the result queue
-     - 92 cycles
-     - 42 cycles
-   * - RE accepted to rot item valid
-     - 5 cycles (4 for a pass-through item)
-     - 5 cycles (4 for a pass-through item)
-   * - result queue (RAM, 1,573 bits per entry)
-     - 18 entries
-     - 9 entries
-   * - row buffer per step (RAM, 384 bits per beat)
-     - 18 beats
-     - 15 beats
-   * - column buffers
-     - 2 groups
-     - 2 groups
-   * - output queues
-     - 6 items
-     - 6 items
+   "beats per decomposition (rows / 2)", "6", "3"
+   "decomposition interval", "6 cycles", "6 cycles"
+   "latency of one step, first beat in to first beat out", "21 cycles", "18 cycles"
+   "last column accepted to group at the head of the result queue", "92 cycles", "42 cycles"
+   "RE accepted to rot item valid", "5 cycles (4 for a pass-through item)", "5 cycles (4 for a pass-through item)"
+   "result queue (RAM, 1,573 bits per entry)", "18 entries", "9 entries"
+   "row buffer per step (RAM, 384 bits per beat)", "18 beats", "15 beats"
+   "column buffers", "2 groups", "2 groups"
+   "output queues", "6 items", "6 items"
 
 The result queue depth is the pipeline latency divided by the interval,
 rounded up, plus 2. Its space is reserved when a group starts, so a group
@@ -360,18 +293,11 @@ its Gram row, projections and their products, the slot enables and pivot
 copies of its update pass, and its last-beat flags, which ``aly_qr_result``
 does not take (595 bits in the large build).
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "flop bits", "large build", "small build"
 
-   * - flop bits
-     - large build
-     - small build
-   * - FLOP_BITS of the activity counters
-     - 42,164
-     - 17,715
-   * - Yosys, RAM macros as black boxes
-     - 42,164
-     - 17,715
+   "FLOP_BITS of the activity counters", "42,164", "17,715"
+   "Yosys, RAM macros as black boxes", "42,164", "17,715"
 
 The large build's FLOP_BITS is the figure that ``perf_target4`` reports.
 The small build runs no activity measurement. Its FLOP_BITS is the
@@ -414,27 +340,14 @@ reciprocal of the numerical specification exactly, with the seed tables in
 has one register stage per step of the algorithm, and every data register
 loads only when the stage before it holds a valid input.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "stage", "aly_rsqrt", "aly_recip"
 
-   * - stage
-     - aly_rsqrt
-     - aly_recip
-   * - 1
-     - even normalization, a and E
-     - normalization, a and E
-   * - 2
-     - table lookup of T
-     - table lookup of T
-   * - 3
-     - t = floor(T² / 2^16)
-     - p and r
-   * - 4
-     - p and r
-     - Y
-   * - 5
-     - Y
-     -
+   "1", "even normalization, a and E", "normalization, a and E"
+   "2", "table lookup of T", "table lookup of T"
+   "3", "t = floor(T² / 2^16)", "p and r"
+   "4", "p and r", "Y"
+   "5", "Y", ""
 
 Two ranges differ from the numerical specification. The rsqrt mantissa Y
 lies in [2^15, 2^16], because Y = 2^15 occurs for inputs just below a power
@@ -457,53 +370,21 @@ antenna lanes carry random samples. You run both with
 ``dv/tb/run_unit_tests.sh qr_``. The small build runs every test below
 except ``qr_layers``, ``qr_dfts`` and ``qr_dfts_abort``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "test", "seeds", "stimulus"
 
-   * - test
-     - seeds
-     - stimulus
-   * - ``qr_random``
-     - 1 to 3
-     - CP-OFDM jobs of 2 to 4 layers, every G, 0 to 40 dB
-   * - ``qr_identical``
-     - 1, 2
-     - two identical columns per group
-   * - ``qr_saturated``
-     - 1, 2
-     - channels and REs at full scale
-   * - ``qr_linear``
-     - 1, 2
-     - linear and single-layer jobs, pass-through rate
-   * - ``qr_layers``
-     - 1, 2
-     - 2- and 3-layer jobs, so every step sees absent columns
-   * - ``qr_abort``
-     - 1 to 5
-     - CP-OFDM jobs cut short in groups, columns and REs
-   * - ``qr_dfts``
-     - 1 to 3
-     - DFT-spread jobs of 12, 324 and 3,240 samples and of random sizes
-       among the 53, with linear, single-layer and CP-OFDM jobs between
-       them, and the sample rate
-   * - ``qr_dfts_abort``
-     - 1 to 4
-     - DFT-spread jobs whose samples stop in the middle of a symbol, with
-       later groups and partial columns left for the marker
-   * - ``qr_throughput``
-     - 1
-     - one G = 2 job with both inputs always valid
-   * - ``qr_reset``
-     - 1, 2
-     - reset in mid-traffic, then new jobs on the same contexts
-   * - ``qr_abort_cut``
-     - 1 to 4
-     - chan streams cut within a group while the REs run on past it
-   * - ``qr_gate``
-     - 1, 2
-     - jobs of every layer count behind a clock gate kept by the rules of
-       ``aly_pm.rst``, closed between jobs, between groups and on the first
-       columns of a group
+   "``qr_random``", "1 to 3", "CP-OFDM jobs of 2 to 4 layers, every G, 0 to 40 dB"
+   "``qr_identical``", "1, 2", "two identical columns per group"
+   "``qr_saturated``", "1, 2", "channels and REs at full scale"
+   "``qr_linear``", "1, 2", "linear and single-layer jobs, pass-through rate"
+   "``qr_layers``", "1, 2", "2- and 3-layer jobs, so every step sees absent columns"
+   "``qr_abort``", "1 to 5", "CP-OFDM jobs cut short in groups, columns and REs"
+   "``qr_dfts``", "1 to 3", "DFT-spread jobs of 12, 324 and 3,240 samples and of random sizes among the 53, with linear, single-layer and CP-OFDM jobs between them, and the sample rate"
+   "``qr_dfts_abort``", "1 to 4", "DFT-spread jobs whose samples stop in the middle of a symbol, with later groups and partial columns left for the marker"
+   "``qr_throughput``", "1", "one G = 2 job with both inputs always valid"
+   "``qr_reset``", "1, 2", "reset in mid-traffic, then new jobs on the same contexts"
+   "``qr_abort_cut``", "1 to 4", "chan streams cut within a group while the REs run on past it"
+   "``qr_gate``", "1, 2", "jobs of every layer count behind a clock gate kept by the rules of ``aly_pm.rst``, closed between jobs, between groups and on the first columns of a group"
 
 Every test except ``qr_gate`` holds ``gate_open`` high. Every test except
 ``qr_throughput`` and the timed part of ``qr_dfts`` and ``qr_linear`` holds
@@ -513,21 +394,10 @@ unit must ignore. The checker counts the REs of every released group and
 asserts that it is G for a CP-OFDM job and 12 · PRB for a DFT-spread
 job, and that ``symbol_last`` is on the last sample and no other.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "rate, both inputs always valid", "limit", "measured"
 
-   * - rate, both inputs always valid
-     - limit
-     - measured
-   * - decomposition interval, G = 2 (``qr_throughput``)
-     - 6 cycles
-     - 6.000 cycles
-   * - rot items of a G = 2 job (``qr_throughput``)
-     -
-     - 3.000 cycles per RE
-   * - samples within a DFT-spread symbol of 1,200 (``qr_dfts``)
-     - 2 cycles
-     - 2.000 cycles per sample
-   * - pass-through items of a linear job (``qr_linear``)
-     - 1 cycle
-     - 1.000 cycles per item
+   "decomposition interval, G = 2 (``qr_throughput``)", "6 cycles", "6.000 cycles"
+   "rot items of a G = 2 job (``qr_throughput``)", "", "3.000 cycles per RE"
+   "samples within a DFT-spread symbol of 1,200 (``qr_dfts``)", "2 cycles", "2.000 cycles per sample"
+   "pass-through items of a linear job (``qr_linear``)", "1 cycle", "1.000 cycles per item"

@@ -12,29 +12,17 @@ other is held.
 Structure
 ---------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "module", "contents"
 
-   * - module
-     - contents
-   * - ``aly_rd``
-     - job queue (8 contexts in start order), per-context state (reads
-       outstanding, read error, abort), abort sequencing, ``busy``
-   * - ``aly_rd_chan_cursor``
-     - walks jobs, symbols and bursts of the headers and channel blocks
-   * - ``aly_rd_re_cursor``
-     - walks jobs, symbols and bursts of the RE records, takes input credit
-   * - ``aly_rd_fetch``
-     - burst choice, AR register, 16-entry burst FIFO, R register, the two
-       staging buffers with their space and fill counts
-   * - ``aly_rd_hdr``
-     - noise clamp, ``aly_rsqrt`` and the per-symbol shifts
-   * - ``aly_rd_chan``
-     - channel output: header reads, column walk, normalizer, output FIFO
-   * - ``aly_rd_re``
-     - RE output: parameter FIFO, subcarrier walk, normalizer, output FIFO
-   * - ``aly_rd_norm``
-     - sample normalizer, one record per cycle: multiply, scale, then round and saturate into the output FIFO
+   "``aly_rd``", "job queue (8 contexts in start order), per-context state (reads outstanding, read error, abort), abort sequencing, ``busy``"
+   "``aly_rd_chan_cursor``", "walks jobs, symbols and bursts of the headers and channel blocks"
+   "``aly_rd_re_cursor``", "walks jobs, symbols and bursts of the RE records, takes input credit"
+   "``aly_rd_fetch``", "burst choice, AR register, 16-entry burst FIFO, R register, the two staging buffers with their space and fill counts"
+   "``aly_rd_hdr``", "noise clamp, ``aly_rsqrt`` and the per-symbol shifts"
+   "``aly_rd_chan``", "channel output: header reads, column walk, normalizer, output FIFO"
+   "``aly_rd_re``", "RE output: parameter FIFO, subcarrier walk, normalizer, output FIFO"
+   "``aly_rd_norm``", "sample normalizer, one record per cycle: multiply, scale, then round and saturate into the output FIFO"
 
 .. code-block:: text
 
@@ -55,22 +43,11 @@ Structure
 Parameters
 ----------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "parameter", "large", "small", "meaning"
 
-   * - parameter
-     - large
-     - small
-     - meaning
-   * - ``NUM_LAYERS``
-     - 4
-     - 2
-     - most layers in a job
-   * - ``NUM_ANTENNAS``
-     - 8
-     - 4
-     - receive antennas R; a record is 4R bytes, so a 32-byte beat holds
-       one record (R = 8) or two (R = 4)
+   "``NUM_LAYERS``", "4", "2", "most layers in a job"
+   "``NUM_ANTENNAS``", "8", "4", "receive antennas R; a record is 4R bytes, so a 32-byte beat holds one record (R = 8) or two (R = 4)"
 
 You select the build with these two parameters. Other values of
 ``NUM_ANTENNAS`` are rejected at elaboration.
@@ -78,69 +55,23 @@ You select the build with these two parameters. Other values of
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - logic
-     - gated clock, synchronized active-low reset
-   * - ``gate_open``
-     - in
-     - logic
-     - registered open state of the unit's gate; ``cfg_rd_start_ready`` and ``m_axi_rready`` are ANDed with it
-   * - ``busy``
-     - out
-     - logic
-     - high while a job is held, a burst is outstanding or an item is in the unit
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table
-   * - ``cfg_rd_start_valid``, ``cfg_rd_start_ready``, ``cfg_rd_start_ctx``
-     - in, out, in
-     - ``ctx_t``
-     - started job, taken in job order
-   * - ``cfg_rd_credit``
-     - in
-     - ``logic [19:0]``
-     - input credit in RE records
-   * - ``rd_cfg_credit_take_valid``, ``rd_cfg_credit_take_count``
-     - out
-     - ``logic``, ``logic [5:0]``
-     - records taken in this cycle
-   * - ``cfg_rd_abort``
-     - in
-     - logic
-     - abort in progress
-   * - ``rd_cfg_abort_done``
-     - out
-     - logic
-     - one-cycle pulse when the reader is flushed
-   * - ``cfg_all_noise_floor_mant``, ``cfg_all_noise_floor_exp``
-     - in
-     - 16 bits, 8 bits signed
-     - NOISE_FLOOR
-   * - ``m_axi_ar*``
-     - out (``arready`` in)
-     - AXI4
-     - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``, ``arvalid``, ``arready``
-   * - ``m_axi_r*``
-     - in (``rready`` out)
-     - AXI4
-     - ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
-   * - ``rd_chan_valid``, ``rd_chan_ready``, ``rd_chan_item``
-     - out, in, out
-     - ``chan_item_t``
-     - channel stream
-   * - ``rd_re_valid``, ``rd_re_ready``, ``rd_re_item``
-     - out, in, out
-     - ``re_item_t``
-     - RE stream
+   "``clk``, ``rst_n``", "in", "logic", "gated clock, synchronized active-low reset"
+   "``gate_open``", "in", "logic", "registered open state of the unit's gate; ``cfg_rd_start_ready`` and ``m_axi_rready`` are ANDed with it"
+   "``busy``", "out", "logic", "high while a job is held, a burst is outstanding or an item is in the unit"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table"
+   "``cfg_rd_start_valid``, ``cfg_rd_start_ready``, ``cfg_rd_start_ctx``", "in, out, in", "``ctx_t``", "started job, taken in job order"
+   "``cfg_rd_credit``", "in", "``logic [19:0]``", "input credit in RE records"
+   "``rd_cfg_credit_take_valid``, ``rd_cfg_credit_take_count``", "out", "``logic``, ``logic [5:0]``", "records taken in this cycle"
+   "``cfg_rd_abort``", "in", "logic", "abort in progress"
+   "``rd_cfg_abort_done``", "out", "logic", "one-cycle pulse when the reader is flushed"
+   "``cfg_all_noise_floor_mant``, ``cfg_all_noise_floor_exp``", "in", "16 bits, 8 bits signed", "NOISE_FLOOR"
+   "``m_axi_ar*``", "out (``arready`` in)", "AXI4", "``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``, ``arvalid``, ``arready``"
+   "``m_axi_r*``", "in (``rready`` out)", "AXI4", "``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``"
+   "``rd_chan_valid``, ``rd_chan_ready``, ``rd_chan_item``", "out, in, out", "``chan_item_t``", "channel stream"
+   "``rd_re_valid``, ``rd_re_ready``, ``rd_re_item``", "out, in, out", "``re_item_t``", "RE stream"
 
 The AR outputs come from flops or constants and the stream outputs from the
 output FIFOs. ``rd_cfg_credit_take_valid`` and ``rd_cfg_credit_take_count``
@@ -162,25 +93,12 @@ job n are still leaving.
 
 Each job reads, for every symbol s from 0 to SYMBOLS − 1:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "block", "start address", "beats", "read by"
 
-   * - block
-     - start address
-     - beats
-     - read by
-   * - header
-     - RE_BASE + s · RE_STRIDE
-     - 1
-     - channel cursor
-   * - channel block
-     - CH_BASE + s · CH_STRIDE
-     - ceil(M / G · L / B)
-     - channel cursor
-   * - RE records
-     - RE_BASE + s · RE_STRIDE + 32
-     - M / B
-     - RE cursor
+   "header", "RE_BASE + s · RE_STRIDE", "1", "channel cursor"
+   "channel block", "CH_BASE + s · CH_STRIDE", "ceil(M / G · L / B)", "channel cursor"
+   "RE records", "RE_BASE + s · RE_STRIDE + 32", "M / B", "RE cursor"
 
 M is 12 · PRB, G the channel granularity, L the job's layer count and B the
 records per beat (1 in the large build, 2 in the small build). A channel
@@ -273,27 +191,16 @@ Normalization
 
 Normalization is bit-true to "Input normalization" in ``numerics.rst``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "stage", "work"
 
-   * - stage
-     - work
-   * - header read
-     - the channel side reads the header beat; bytes 0 to 4 go to ``aly_rd_hdr``
-   * - clamp
-     - noise and floor are compared by leading-one position, then by aligned
-       mantissa; a zero noise mantissa always loses and a zero floor
-       mantissa counts as one; on equal values the header's noise is kept
-   * - root
-     - X = m · 2^p into ``aly_rsqrt`` (5 cycles)
-   * - shifts
-     - s = x − e'/2 − E − 7 for RE_EXP and for CH_EXP
-   * - multiply
-     - every 16-bit component times Y
-   * - scale
-     - shift left by min(s, 17) when s ≥ 0, else add 2^(k−1) with k = min(−s, 34)
-   * - round and saturate
-     - shift right by k, saturate to 18 bits, then into the output FIFO
+   "header read", "the channel side reads the header beat; bytes 0 to 4 go to ``aly_rd_hdr``"
+   "clamp", "noise and floor are compared by leading-one position, then by aligned mantissa; a zero noise mantissa always loses and a zero floor mantissa counts as one; on equal values the header's noise is kept"
+   "root", "X = m · 2^p into ``aly_rsqrt`` (5 cycles)"
+   "shifts", "s = x − e'/2 − E − 7 for RE_EXP and for CH_EXP"
+   "multiply", "every 16-bit component times Y"
+   "scale", "shift left by min(s, 17) when s ≥ 0, else add 2^(k−1) with k = min(−s, 34)"
+   "round and saturate", "shift right by k, saturate to 18 bits, then into the output FIFO"
 
 The clamped shift amounts give the same results as the unclamped formula,
 since any nonzero product shifted left by 17 saturates and any product
@@ -313,49 +220,18 @@ marker. The RE stream carries for every symbol every subcarrier k from 0 to
 M − 1, then the marker. Each stream holds the job's items in that order and
 the jobs in start order.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "channel column", "RE", "marker"
 
-   * - field
-     - channel column
-     - RE
-     - marker
-   * - ``hdr.marker``
-     - 0
-     - 0
-     - 1
-   * - ``hdr.status``, ``hdr.field``
-     - OK, 0
-     - OK, 0
-     - the job's status and field code (below)
-   * - ``hdr.ctx``
-     - job's context
-     - job's context
-     - job's context
-   * - ``hdr.symbol``
-     - s
-     - s
-     - 0
-   * - ``hdr.symbol_first``
-     - g = 0 and l = 0
-     - k = 0
-     - 0
-   * - ``hdr.symbol_last``
-     - last group and l = L − 1
-     - k = M − 1
-     - 0
-   * - ``group``, ``layer``, ``layer_last``
-     - g, l, l = L − 1
-     -
-     - 0
-   * - ``subcarrier``
-     -
-     - k
-     - 0
-   * - ``h``, ``y``
-     - antenna a of column l of group g, normalized with CH_EXP
-     - antenna a of subcarrier k, normalized with RE_EXP
-     - 0
+   "``hdr.marker``", "0", "0", "1"
+   "``hdr.status``, ``hdr.field``", "OK, 0", "OK, 0", "the job's status and field code (below)"
+   "``hdr.ctx``", "job's context", "job's context", "job's context"
+   "``hdr.symbol``", "s", "s", "0"
+   "``hdr.symbol_first``", "g = 0 and l = 0", "k = 0", "0"
+   "``hdr.symbol_last``", "last group and l = L − 1", "k = M − 1", "0"
+   "``group``, ``layer``, ``layer_last``", "g, l, l = L − 1", "", "0"
+   "``subcarrier``", "", "k", "0"
+   "``h``, ``y``", "antenna a of column l of group g, normalized with CH_EXP", "antenna a of subcarrier k, normalized with RE_EXP", "0"
 
 Antennas at or above ``NUM_ANTENNAS`` are zero. In the small build column
 c = g · L + l of a channel block sits in beat floor(c / 2), bytes 16 (c mod
@@ -367,19 +243,13 @@ Markers
 Every job sends exactly one marker in each stream, after its last data item.
 The status is, in order of precedence:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "status", "when"
 
-   * - status
-     - when
-   * - ABORTED
-     - the job was aborted (below)
-   * - INVALID
-     - ``job_t.invalid`` is set; ``field`` carries ``job_t.field`` and the job has no data items
-   * - READ_ERROR
-     - any beat read for the job (header, channel or RE) had an SLVERR or DECERR response
-   * - OK
-     - otherwise
+   "ABORTED", "the job was aborted (below)"
+   "INVALID", "``job_t.invalid`` is set; ``field`` carries ``job_t.field`` and the job has no data items"
+   "READ_ERROR", "any beat read for the job (header, channel or RE) had an SLVERR or DECERR response"
+   "OK", "otherwise"
 
 A marker of a job that is not aborted leaves only after every read of the
 job, in both streams, has returned, so both markers carry the full read
@@ -445,57 +315,33 @@ data of an earlier burst arrives after it. ``rd_cfg_credit_take_valid``,
 Throughput
 ----------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "figure", "value"
 
-   * - figure
-     - value
-   * - read port, large build
-     - one beat per cycle while the consumers keep up
-   * - stream rate
-     - one item per cycle per stream; in the small build a stream alone
-       therefore uses half a beat per cycle, and both together one
-   * - AR rate
-     - one burst every two cycles at most
-   * - latency, R handshake to item valid
-     - 6 cycles on an idle stream whose symbol parameters are ready
-   * - header gap in the channel stream
-     - 10 cycles per symbol
-   * - output FIFO per stream
-     - 5 items, filled against a count of items in the 3-stage pipeline, so
-       a consumer that is always ready gets one item per cycle
+   "read port, large build", "one beat per cycle while the consumers keep up"
+   "stream rate", "one item per cycle per stream; in the small build a stream alone therefore uses half a beat per cycle, and both together one"
+   "AR rate", "one burst every two cycles at most"
+   "latency, R handshake to item valid", "6 cycles on an idle stream whose symbol parameters are ready"
+   "header gap in the channel stream", "10 cycles per symbol"
+   "output FIFO per stream", "5 items, filled against a count of items in the 3-stage pipeline, so a consumer that is always ready gets one item per cycle"
 
 Checker
 -------
 
 ``aly_rd_checker`` is bound to every ``aly_rd`` instance and asserts:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "property", "meaning"
 
-   * - property
-     - meaning
-   * - AR stable, length, page, alignment, attributes
-     - a held AR request does not change; ARLEN below 16; no burst crosses 4 KB; fixed attributes
-   * - no AR in abort
-     - no new burst starts during an abort
-   * - outstanding
-     - at most 16 bursts in flight, and read data only with a burst outstanding
-   * - RREADY
-     - high while the gate is open, and never while it is closed
-   * - staging
-     - free space plus staged beats never exceed 128 in either buffer
-   * - output space
-     - an item leaving the normalizer always finds room in its output FIFO
-   * - start ready
-     - only while the gate is open
-   * - busy
-     - high while a burst is outstanding or an item is offered
-   * - credit
-     - a take is nonzero and never exceeds ``cfg_rd_credit``
-   * - abort done
-     - a one-cycle pulse inside the abort, with no burst outstanding and no item offered
-   * - streams
-     - an offered item is held until accepted; markers carry no payload; data items carry status OK
-   * - start
-     - a held start request does not change
+   "AR stable, length, page, alignment, attributes", "a held AR request does not change; ARLEN below 16; no burst crosses 4 KB; fixed attributes"
+   "no AR in abort", "no new burst starts during an abort"
+   "outstanding", "at most 16 bursts in flight, and read data only with a burst outstanding"
+   "RREADY", "high while the gate is open, and never while it is closed"
+   "staging", "free space plus staged beats never exceed 128 in either buffer"
+   "output space", "an item leaving the normalizer always finds room in its output FIFO"
+   "start ready", "only while the gate is open"
+   "busy", "high while a burst is outstanding or an item is offered"
+   "credit", "a take is nonzero and never exceeds ``cfg_rd_credit``"
+   "abort done", "a one-cycle pulse inside the abort, with no burst outstanding and no item offered"
+   "streams", "an offered item is held until accepted; markers carry no payload; data items carry status OK"
+   "start", "a held start request does not change"

@@ -25,76 +25,32 @@ is part of the large build only.
 Structure
 ---------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "module", "contents"
 
-   * - module
-     - contents
-   * - ``aly_white``
-     - stream control, group accumulator, the two symbol slots, marker
-       join, the three output FIFOs, ``busy``
-   * - ``aly_white_solve``
-     - solver sequence and write-back pipeline, with one ``aly_rsqrt`` and
-       one ``aly_recip``
-   * - ``aly_white_store``
-     - the solver's working registers for D, S and V, the channel column,
-       bias and gain, the operands of every product and the write-back of
-       every component
-   * - ``aly_white_cursor``
-     - order of the components of each solver phase and their products
-   * - ``aly_white_mac``
-     - the solver's one real multiplier, accumulator and rounding shift
-   * - ``aly_white_apply``
-     - per-sample scaling by 1/√M and the block exponents, whitening by V^H
-   * - ``aly_white_pkg``
-     - internal formats and the slot type
+   "``aly_white``", "stream control, group accumulator, the two symbol slots, marker join, the three output FIFOs, ``busy``"
+   "``aly_white_solve``", "solver sequence and write-back pipeline, with one ``aly_rsqrt`` and one ``aly_recip``"
+   "``aly_white_store``", "the solver's working registers for D, S and V, the channel column, bias and gain, the operands of every product and the write-back of every component"
+   "``aly_white_cursor``", "order of the components of each solver phase and their products"
+   "``aly_white_mac``", "the solver's one real multiplier, accumulator and rounding shift"
+   "``aly_white_apply``", "per-sample scaling by 1/√M and the block exponents, whitening by V^H"
+   "``aly_white_pkg``", "internal formats and the slot type"
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - logic
-     - gated clock and synchronized reset
-   * - ``gate_open``
-     - in
-     - logic
-     - registered open state of the gate; both input readies are ANDed with it
-   * - ``busy``
-     - out
-     - logic
-     - a group sum, solve, slot, sample or output item is held anywhere in the unit
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table; ``det_linear``, ``seed_en``, ``layers`` and ``num_prb`` are read
-   * - ``mmse_white_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``ginv_item_t``
-     - group inverses of DFT-spread jobs and their markers
-   * - ``idft_white_valid``, ``_ready``, ``_item``
-     - in, out, in
-     - ``idft_item_t``
-     - time samples and markers
-   * - ``white_qr_chan_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``chan_item_t``
-     - one whitened channel group per symbol of a K-best job, then the marker
-   * - ``white_qr_re_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``re_item_t``
-     - one item per time sample, then the marker
-   * - ``white_lin_valid``, ``_ready``, ``_item``
-     - out, in, out
-     - ``eq_item_t``
-     - one item per time sample, then the marker
+   "``clk``, ``rst_n``", "in", "logic", "gated clock and synchronized reset"
+   "``gate_open``", "in", "logic", "registered open state of the gate; both input readies are ANDed with it"
+   "``busy``", "out", "logic", "a group sum, solve, slot, sample or output item is held anywhere in the unit"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table; ``det_linear``, ``seed_en``, ``layers`` and ``num_prb`` are read"
+   "``mmse_white_valid``, ``_ready``, ``_item``", "in, out, in", "``ginv_item_t``", "group inverses of DFT-spread jobs and their markers"
+   "``idft_white_valid``, ``_ready``, ``_item``", "in, out, in", "``idft_item_t``", "time samples and markers"
+   "``white_qr_chan_valid``, ``_ready``, ``_item``", "out, in, out", "``chan_item_t``", "one whitened channel group per symbol of a K-best job, then the marker"
+   "``white_qr_re_valid``, ``_ready``, ``_item``", "out, in, out", "``re_item_t``", "one item per time sample, then the marker"
+   "``white_lin_valid``, ``_ready``, ``_item``", "out, in, out", "``eq_item_t``", "one item per time sample, then the marker"
 
 The parameter is ``NUM_LAYERS`` (4). Lanes of the packed types at or beyond
 the job's layer count are driven as zero.
@@ -113,25 +69,12 @@ job ends with its marker. The checker asserts that a group without
 
 The outputs carry the following, in job and symbol order.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "output", "whitening job", "linear job"
 
-   * - output
-     - whitening job
-     - linear job
-   * - ``white_qr_chan``
-     - per symbol, one group of L columns (``group`` 0, ``layer`` l, ``h``
-       column l of Hw, ``symbol_first`` on column 0, ``symbol_last`` on
-       column L − 1); the job's marker
-     - the job's marker only
-   * - ``white_qr_re``
-     - per sample t, ``subcarrier`` t and ``y`` the whitened sample w; the
-       job's marker
-     - per sample t, ``subcarrier`` t and a zero payload; the job's marker
-   * - ``white_lin``
-     - per sample t, x̂, bias and gain when ``seed_en`` is set, else a zero
-       payload; the job's marker
-     - per sample t, x̂, bias and gain; the job's marker
+   "``white_qr_chan``", "per symbol, one group of L columns (``group`` 0, ``layer`` l, ``h`` column l of Hw, ``symbol_first`` on column 0, ``symbol_last`` on column L − 1); the job's marker", "the job's marker only"
+   "``white_qr_re``", "per sample t, ``subcarrier`` t and ``y`` the whitened sample w; the job's marker", "per sample t, ``subcarrier`` t and a zero payload; the job's marker"
+   "``white_lin``", "per sample t, x̂, bias and gain when ``seed_en`` is set, else a zero payload; the job's marker", "per sample t, x̂, bias and gain; the job's marker"
 
 A sample item carries the header of its time sample, and a channel column
 the context and symbol of its symbol with status OK. The markers are given
@@ -189,25 +132,16 @@ ABORTED.
 Rates and latency
 -----------------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "item", "figure"
 
-   * - item
-     - figure
-   * - group input
-     - one group per cycle
-   * - sample input, whitening job
-     - one sample per 2 cycles
-   * - sample input, linear job
-     - one sample per cycle
-   * - sample accepted to ``white_qr_re_valid`` and ``white_lin_valid``
-     - 9 cycles when the output FIFOs are empty
-   * - last group of a symbol to its first sample
-     - see the solver schedule below
-   * - output FIFO depth, ``white_qr_re`` and ``white_lin``
-     - 32 each
-   * - channel FIFO depth
-     - 9
+   "group input", "one group per cycle"
+   "sample input, whitening job", "one sample per 2 cycles"
+   "sample input, linear job", "one sample per cycle"
+   "sample accepted to ``white_qr_re_valid`` and ``white_lin_valid``", "9 cycles when the output FIFOs are empty"
+   "last group of a symbol to its first sample", "see the solver schedule below"
+   "output FIFO depth, ``white_qr_re`` and ``white_lin``", "32 each"
+   "channel FIFO depth", "9"
 
 The channel FIFO holds the groups of both slots and a marker (2L + 1 at
 L = 4). After an abort, the groups of symbols that ``aly_idft`` dropped stay
@@ -241,21 +175,14 @@ and 2 layers, and 17 + 2(L − 1) cycles for a linear or one-layer job. The
 time from the last group of a symbol to its first sample, which adds 2
 cycles of hand-over to the solve.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "job", "last group to first sample, cycles"
 
-   * - job
-     - last group to first sample, cycles
-   * - whitening, 4 layers
-     - 497
-   * - whitening, 3 layers
-     - 253
-   * - whitening, 2 layers
-     - 113
-   * - linear, 4 layers
-     - 25
-   * - linear, 1 layer
-     - 19
+   "whitening, 4 layers", "497"
+   "whitening, 3 layers", "253"
+   "whitening, 2 layers", "113"
+   "linear, 4 layers", "25"
+   "linear, 1 layer", "19"
 
 At air rate the solver never limits the unit. Every DFT-spread symbol of a
 job, a 1-PRB symbol of 12 samples as much as a 270-PRB one, arrives once per
@@ -298,36 +225,16 @@ the sample input, so the checks do not reuse the lane gates of the RTL. The
 unit has no per-antenna or tree-level registers. The output FIFOs store
 whole items, whose lanes of absent layers are zero.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "registers", "load enable", "assertion"
 
-   * - registers
-     - load enable
-     - assertion
-   * - group sums, diagonal and off-diagonal
-     - ``acc_diag_load``, ``acc_off_load``
-     - ``a_absent_group_diag``, ``a_absent_group_off``
-   * - slot bias and gain, V diagonal, V off-diagonal
-     - ``slot_lane_load``, ``slot_diag_load``, ``slot_off_load``
-     - ``a_absent_slot_lane``, ``a_absent_slot_diag``, ``a_absent_slot_off``
-   * - solver D, S and V, diagonal and off-diagonal
-     - ``d_diag_load``, ``s_diag_load``, ``v_diag_load``, ``d_off_load``,
-       ``s_off_load``, ``v_off_load``
-     - ``a_absent_d_diag``, ``a_absent_s_diag``, ``a_absent_v_diag``,
-       ``a_absent_d_off``, ``a_absent_s_off``, ``a_absent_v_off``
-   * - solver bias and gain, channel column
-     - ``gain_load``, ``column_load``
-     - ``a_absent_gain``, ``a_absent_column``
-   * - apply stages 0 to 2 (sample, product, scaled sample)
-     - ``z_load``, ``product_load``, ``scaled_load``
-     - ``a_absent_z``, ``a_absent_product``, ``a_absent_scaled``
-   * - apply whitening (high and low products, row sum, whitened sample)
-     - ``high_load``, ``low_load``, ``sum_load``, ``white_load``
-     - ``a_absent_high``, ``a_absent_low``, ``a_absent_sum``,
-       ``a_absent_white``
-   * - apply linear estimate, stages 3 to 6
-     - ``eq_s3_load`` to ``eq_s6_load``
-     - ``a_absent_eq_s3`` to ``a_absent_eq_s6``
+   "group sums, diagonal and off-diagonal", "``acc_diag_load``, ``acc_off_load``", "``a_absent_group_diag``, ``a_absent_group_off``"
+   "slot bias and gain, V diagonal, V off-diagonal", "``slot_lane_load``, ``slot_diag_load``, ``slot_off_load``", "``a_absent_slot_lane``, ``a_absent_slot_diag``, ``a_absent_slot_off``"
+   "solver D, S and V, diagonal and off-diagonal", "``d_diag_load``, ``s_diag_load``, ``v_diag_load``, ``d_off_load``, ``s_off_load``, ``v_off_load``", "``a_absent_d_diag``, ``a_absent_s_diag``, ``a_absent_v_diag``, ``a_absent_d_off``, ``a_absent_s_off``, ``a_absent_v_off``"
+   "solver bias and gain, channel column", "``gain_load``, ``column_load``", "``a_absent_gain``, ``a_absent_column``"
+   "apply stages 0 to 2 (sample, product, scaled sample)", "``z_load``, ``product_load``, ``scaled_load``", "``a_absent_z``, ``a_absent_product``, ``a_absent_scaled``"
+   "apply whitening (high and low products, row sum, whitened sample)", "``high_load``, ``low_load``, ``sum_load``, ``white_load``", "``a_absent_high``, ``a_absent_low``, ``a_absent_sum``, ``a_absent_white``"
+   "apply linear estimate, stages 3 to 6", "``eq_s3_load`` to ``eq_s6_load``", "``a_absent_eq_s3`` to ``a_absent_eq_s6``"
 
 Each of these assertions was seen to fire. In a local copy of the RTL, a
 run-time switch forced each enable high in every lane whenever it was high
@@ -349,33 +256,22 @@ the netlist was timed with OpenSTA at the slow corner against
 ``syn/constraint.sdc``, data pins only, as ``scripts/synth.sh`` does. The
 unit has not been placed or routed.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "quantity", "value"
 
-   * - quantity
-     - value
-   * - worst slack at 3,000 ps, slow corner
-     - +857.8 ps, from the apply stage's item tag to a low factor product
-   * - cells
-     - 191,015, of which the apply stage takes 118,156
-   * - area
-     - 24,080 µm², of which the apply stage takes 14,405 µm² and the 11
-       macros 907 µm²
+   "worst slack at 3,000 ps, slow corner", "+857.8 ps, from the apply stage's item tag to a low factor product"
+   "cells", "191,015, of which the apply stage takes 118,156"
+   "area", "24,080 µm², of which the apply stage takes 14,405 µm² and the 11 macros 907 µm²"
 
 Size
 ----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "quantity", "bits"
 
-   * - quantity
-     - bits
-   * - flop bits
-     - 10,830
-   * - RAM bits, ``white_qr_re`` FIFO
-     - 32 × 177 = 5,664, in 4 ``fakeregfile_32x46``
-   * - RAM bits, ``white_lin`` FIFO
-     - 32 × 321 = 10,272, in 7 ``fakeregfile_32x46``
+   "flop bits", "10,830"
+   "RAM bits, ``white_qr_re`` FIFO", "32 × 177 = 5,664, in 4 ``fakeregfile_32x46``"
+   "RAM bits, ``white_lin`` FIFO", "32 × 321 = 10,272, in 7 ``fakeregfile_32x46``"
 
 Yosys counted the flop bits with the register-file Liberty views read as
 black boxes, ``read_slang -DALY_ASAP7 -DSYNTHESIS --ignore-assertions

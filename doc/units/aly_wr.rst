@@ -13,23 +13,15 @@ keeps the write state of every job in flight.
 Structure
 ---------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "module", "contents"
 
-   * - module
-     - contents
-   * - ``aly_wr``
-     - step control, job table, burst FIFOs, job-end FIFO, ``busy``
-   * - ``aly_wr_demap``
-     - input register, layer-to-codeword demapping
-   * - ``aly_wr_packer``
-     - one per codeword: fill state, byte buffer, burst forming, 32-beat buffer
-   * - ``aly_wr_issue``
-     - AW register, burst choice, one waiting record per context, record order, response tracking, ``wr_cfg_done``
-   * - ``aly_wr_wdata``
-     - write order, record beats, beat fetch, W register
-   * - ``aly_wr_pkg``
-     - types and sizes of the unit
+   "``aly_wr``", "step control, job table, burst FIFOs, job-end FIFO, ``busy``"
+   "``aly_wr_demap``", "input register, layer-to-codeword demapping"
+   "``aly_wr_packer``", "one per codeword: fill state, byte buffer, burst forming, 32-beat buffer"
+   "``aly_wr_issue``", "AW register, burst choice, one waiting record per context, record order, response tracking, ``wr_cfg_done``"
+   "``aly_wr_wdata``", "write order, record beats, beat fetch, W register"
+   "``aly_wr_pkg``", "types and sizes of the unit"
 
 .. code-block:: text
 
@@ -42,68 +34,27 @@ Structure
 Parameters
 ----------
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "parameter", "large", "small", "meaning"
 
-   * - parameter
-     - large
-     - small
-     - meaning
-   * - ``NUM_LAYERS``
-     - 4
-     - 2
-     - most layers in a job, and LLRs of layers at or above it are never read
+   "``NUM_LAYERS``", "4", "2", "most layers in a job, and LLRs of layers at or above it are never read"
 
 Ports
 -----
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
 
-   * - port
-     - dir
-     - type
-     - meaning
-   * - ``clk``
-     - in
-     - logic
-     - gated clock of the unit
-   * - ``rst_n``
-     - in
-     - logic
-     - synchronized reset, active low
-   * - ``gate_open``
-     - in
-     - logic
-     - registered gate state, which ``llr_wr_ready`` and ``m_axi_bready`` are ANDed with
-   * - ``busy``
-     - out
-     - logic
-     - bytes, beats, bursts, job ends or records are held, a write is outstanding, or an AXI valid or the done pulse is high
-   * - ``cfg_all_job``
-     - in
-     - ``job_t [NUM_CTX-1:0]``
-     - context table: ``layers``, ``two_cw``, ``mod0``, ``mod1``, ``llr_base0``, ``llr_base1``, ``job_tag``, ``seq``, ``slot``
-   * - ``cfg_wr_comp_base``
-     - in
-     - ``addr_t``
-     - COMP_BASE
-   * - ``cfg_wr_comp_slot``
-     - in
-     - ``logic [5:0]``
-     - records acknowledged since reset, modulo 64
-   * - ``llr_wr_valid``, ``llr_wr_ready``, ``llr_wr_item``
-     - in, out, in
-     - ``llr_item_t``
-     - LLRs of one RE, or a marker
-   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
-     - master
-     -
-     - write channels of the memory port
-   * - ``wr_cfg_done_valid``, ``wr_cfg_done``
-     - out
-     - ``done_t``
-     - one-cycle pulse per acknowledged record, with its context and status
+   "``clk``", "in", "logic", "gated clock of the unit"
+   "``rst_n``", "in", "logic", "synchronized reset, active low"
+   "``gate_open``", "in", "logic", "registered gate state, which ``llr_wr_ready`` and ``m_axi_bready`` are ANDed with"
+   "``busy``", "out", "logic", "bytes, beats, bursts, job ends or records are held, a write is outstanding, or an AXI valid or the done pulse is high"
+   "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table: ``layers``, ``two_cw``, ``mod0``, ``mod1``, ``llr_base0``, ``llr_base1``, ``job_tag``, ``seq``, ``slot``"
+   "``cfg_wr_comp_base``", "in", "``addr_t``", "COMP_BASE"
+   "``cfg_wr_comp_slot``", "in", "``logic [5:0]``", "records acknowledged since reset, modulo 64"
+   "``llr_wr_valid``, ``llr_wr_ready``, ``llr_wr_item``", "in, out, in", "``llr_item_t``", "LLRs of one RE, or a marker"
+   "``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``", "master", "", "write channels of the memory port"
+   "``wr_cfg_done_valid``, ``wr_cfg_done``", "out", "``done_t``", "one-cycle pulse per acknowledged record, with its context and status"
 
 Every AXI output is a register or a constant. AWID is 0, AWSIZE 5, AWBURST
 INCR, AWCACHE 0b0011, and AWLOCK, AWPROT and AWQOS are zero. BID is not
@@ -116,21 +67,11 @@ The job's context gives the layer count L, TWO_CW and the modulations. Each
 RE contributes to each codeword the bytes of its layers in increasing
 order, and for each layer bits 0 to Qm − 1 of ``llr[layer]``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "TWO_CW", "layers of codeword 0", "layers of codeword 1", "bytes per RE"
 
-   * - TWO_CW
-     - layers of codeword 0
-     - layers of codeword 1
-     - bytes per RE
-   * - 0
-     - 0 to L − 1 at MOD0
-     - none
-     - L · Qm0 and 0
-   * - 1
-     - 0 to floor(L/2) − 1 at MOD0
-     - floor(L/2) to L − 1 at MOD1
-     - floor(L/2) · Qm0 and (L − floor(L/2)) · Qm1
+   "0", "0 to L − 1 at MOD0", "none", "L · Qm0 and 0"
+   "1", "0 to floor(L/2) − 1 at MOD0", "floor(L/2) to L − 1 at MOD1", "floor(L/2) · Qm0 and (L − floor(L/2)) · Qm1"
 
 Other bytes of ``llr`` are ignored, as are ``subcarrier``, ``symbol`` and
 ``symbol_first``. The unit places bytes purely by stream order, so it
@@ -149,21 +90,12 @@ not yet written).
 
 Beats are written on three occasions:
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "occasion", "beat written", "strobes"
 
-   * - occasion
-     - beat written
-     - strobes
-   * - the RE fills the beat
-     - the full beat
-     - from the mark to byte 31
-   * - the item has ``symbol_last`` set
-     - the current beat, if it holds bytes not yet written
-     - from the mark to the fill point
-   * - a marker arrives
-     - the current beat, if it holds bytes not yet written
-     - from the mark to the fill point
+   "the RE fills the beat", "the full beat", "from the mark to byte 31"
+   "the item has ``symbol_last`` set", "the current beat, if it holds bytes not yet written", "from the mark to the fill point"
+   "a marker arrives", "the current beat, if it holds bytes not yet written", "from the mark to the fill point"
 
 After a flush the mark moves to the fill point. After a full beat the next
 beat starts with the mark at byte 0 and the fill point after the bytes
@@ -220,29 +152,18 @@ Ordering
 The order on the write channels follows these rules, which you can check
 from the ports alone.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "rule", "statement"
 
-   * - rule
-     - statement
-   * - stream order
-     - the writes of one codeword stream are issued in stream order
-   * - codewords of one job
-     - bursts of the two codewords of a job interleave, and when both have a burst ready they alternate
-   * - jobs interleave at symbol ends
-     - in each codeword's burst order, the bursts of one symbol of one job are contiguous, and a job's bursts follow the order of its items
-   * - record after responses
-     - a job's record AW is issued only after the B responses of every write issued before its job end reached the issue stage, which include all of that job's LLR writes
-   * - later jobs do not wait
-     - LLR bursts of later jobs can be issued while a record waits for responses, so a record can follow LLR writes of later jobs
-   * - record order
-     - records are issued in job order (by sequence number), whatever order the job ends arrive in, and the oldest waiting record is issued before any further LLR burst once its responses are in
-   * - data after address
-     - W beats follow the AW order, and the first W beat of a burst is presented no earlier than the cycle after its AWVALID rises, without waiting for AWREADY
-   * - outstanding writes
-     - at most 16 writes have their AW issued and their B response not yet received
-   * - done
-     - ``wr_cfg_done_valid`` pulses in the cycle after the record's B handshake, once per job, in job order
+   "stream order", "the writes of one codeword stream are issued in stream order"
+   "codewords of one job", "bursts of the two codewords of a job interleave, and when both have a burst ready they alternate"
+   "jobs interleave at symbol ends", "in each codeword's burst order, the bursts of one symbol of one job are contiguous, and a job's bursts follow the order of its items"
+   "record after responses", "a job's record AW is issued only after the B responses of every write issued before its job end reached the issue stage, which include all of that job's LLR writes"
+   "later jobs do not wait", "LLR bursts of later jobs can be issued while a record waits for responses, so a record can follow LLR writes of later jobs"
+   "record order", "records are issued in job order (by sequence number), whatever order the job ends arrive in, and the oldest waiting record is issued before any further LLR burst once its responses are in"
+   "data after address", "W beats follow the AW order, and the first W beat of a burst is presented no earlier than the cycle after its AWVALID rises, without waiting for AWREADY"
+   "outstanding writes", "at most 16 writes have their AW issued and their B response not yet received"
+   "done", "``wr_cfg_done_valid`` pulses in the cycle after the record's B handshake, once per job, in job order"
 
 Completion records
 ------------------
@@ -251,21 +172,14 @@ A record is one full-strobe beat in the layout of the interface
 specification. Its fields come from the job's marker, the responses of its
 LLR writes and the context table.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "field", "value"
 
-   * - field
-     - value
-   * - TAG, sequence number, ring slot
-     - ``job_tag``, ``seq`` and ``slot`` of the context
-   * - STATUS
-     - ABORTED if the marker says ABORTED, else INVALID if it says INVALID, else WRITE_ERROR if any LLR write of the job had an error response, else READ_ERROR if the marker says READ_ERROR, else OK
-   * - FIELD
-     - the marker's field code when its status is INVALID, else zero
-   * - byte counts
-     - bytes of each codeword stream received for the job, all of them written (zero for codeword 1 of a one-codeword job)
-   * - FLAGS
-     - [8] marker status READ_ERROR, [9] an LLR write of the job had an error response, [10] marker status ABORTED
+   "TAG, sequence number, ring slot", "``job_tag``, ``seq`` and ``slot`` of the context"
+   "STATUS", "ABORTED if the marker says ABORTED, else INVALID if it says INVALID, else WRITE_ERROR if any LLR write of the job had an error response, else READ_ERROR if the marker says READ_ERROR, else OK"
+   "FIELD", "the marker's field code when its status is INVALID, else zero"
+   "byte counts", "bytes of each codeword stream received for the job, all of them written (zero for codeword 1 of a one-codeword job)"
+   "FLAGS", "[8] marker status READ_ERROR, [9] an LLR write of the job had an error response, [10] marker status ABORTED"
 
 A job end passed to the issue stage waits in the record slot of its
 context, together with the count of writes issued so far. The next record
@@ -294,33 +208,16 @@ The write channels carry one beat per cycle, so a four-layer 256-QAM job (32
 bytes per RE) runs at one RE per cycle with either one or two codewords,
 given enough outstanding writes to cover the response latency.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "buffer", "size", "holds"
 
-   * - buffer
-     - size
-     - holds
-   * - beat buffer, per codeword
-     - 32 beats of 266 bits (data and the first and last strobed byte), 1R1W
-     - written beats until their W transfer, two full bursts
-   * - burst FIFO, per codeword
-     - 8
-     - closed bursts and job-end tokens
-   * - job-end FIFO
-     - 4
-     - marker status and byte counts of finished jobs
-   * - job table
-     - 8 contexts × 2 codewords × 53 bits
-     - beat address, fill point and byte count of every job between its symbols
-   * - waiting records
-     - one per context
-     - jobs whose record waits for responses or for an older record
-   * - record FIFO
-     - 8
-     - record contents between AW and W
-   * - write order and response tags
-     - 16 each
-     - outstanding writes
+   "beat buffer, per codeword", "32 beats of 266 bits (data and the first and last strobed byte), 1R1W", "written beats until their W transfer, two full bursts"
+   "burst FIFO, per codeword", "8", "closed bursts and job-end tokens"
+   "job-end FIFO", "4", "marker status and byte counts of finished jobs"
+   "job table", "8 contexts × 2 codewords × 53 bits", "beat address, fill point and byte count of every job between its symbols"
+   "waiting records", "one per context", "jobs whose record waits for responses or for an older record"
+   "record FIFO", "8", "record contents between AW and W"
+   "write order and response tags", "16 each", "outstanding writes"
 
 The step control stalls the input while either beat buffer, either burst
 FIFO or the job-end FIFO is full. Both codewords reach a job end in the same
@@ -343,53 +240,30 @@ Assertions
 
 ``aly_wr_checker`` is bound to every instance by ``aly_wr_bind``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "assertion", "rule"
 
-   * - assertion
-     - rule
-   * - ``a_aw_stable``, ``a_w_stable``
-     - AW and W hold their values until accepted
-   * - ``a_aw_fixed``
-     - AWID, AWSIZE, AWBURST, AWLOCK, AWCACHE, AWPROT and AWQOS
-   * - ``a_aw_shape``
-     - aligned, 1 to 16 beats, no 4 KB crossing
-   * - ``a_w_after_aw``
-     - no W beat before its burst's AWVALID has been presented
-   * - ``a_wlast``
-     - WLAST on exactly the last beat of each burst
-   * - ``a_strobe``
-     - no beat without strobes
-   * - ``a_outstanding``
-     - at most 16 writes outstanding
-   * - ``a_bready``, ``a_bready_open``, ``a_ready_gated``
-     - readies are low while ``gate_open`` is low, and BREADY is high while it is high
-   * - ``a_in_stable``
-     - a held input item does not change
-   * - ``a_done_after_b``
-     - every done pulse follows a B handshake
-   * - ``a_record_slot``
-     - the record slot equals the job's sequence number modulo 64
-   * - ``a_order_room``
-     - the write order FIFO never overflows
-   * - ``a_strobe_run``
-     - the strobes of a beat are contiguous
-   * - ``a_stream_order``
-     - each LLR beat starts at the byte where its codeword stream left off, so every byte is written once and in order
-   * - ``a_stream_entered``
-     - no LLR beat reaches past the bytes of its stream that have entered
-   * - ``a_stream_complete``
-     - a done pulse finds every byte of the job's streams written
-   * - ``a_switch_point``
-     - the input context changes only after an item with ``symbol_last`` or a marker
-   * - ``a_switch_clean``
-     - a switch finds no unwritten byte and no open burst in either packer
-   * - ``a_record_order``
-     - records are issued in sequence order, and a waiting record's context never repeats
-   * - ``a_record_after_b``
-     - a record is issued only when no LLR write of its job is waiting for its response
-   * - ``a_record_last``
-     - no LLR write of a job is issued after the job's record
+   "``a_aw_stable``, ``a_w_stable``", "AW and W hold their values until accepted"
+   "``a_aw_fixed``", "AWID, AWSIZE, AWBURST, AWLOCK, AWCACHE, AWPROT and AWQOS"
+   "``a_aw_shape``", "aligned, 1 to 16 beats, no 4 KB crossing"
+   "``a_w_after_aw``", "no W beat before its burst's AWVALID has been presented"
+   "``a_wlast``", "WLAST on exactly the last beat of each burst"
+   "``a_strobe``", "no beat without strobes"
+   "``a_outstanding``", "at most 16 writes outstanding"
+   "``a_bready``, ``a_bready_open``, ``a_ready_gated``", "readies are low while ``gate_open`` is low, and BREADY is high while it is high"
+   "``a_in_stable``", "a held input item does not change"
+   "``a_done_after_b``", "every done pulse follows a B handshake"
+   "``a_record_slot``", "the record slot equals the job's sequence number modulo 64"
+   "``a_order_room``", "the write order FIFO never overflows"
+   "``a_strobe_run``", "the strobes of a beat are contiguous"
+   "``a_stream_order``", "each LLR beat starts at the byte where its codeword stream left off, so every byte is written once and in order"
+   "``a_stream_entered``", "no LLR beat reaches past the bytes of its stream that have entered"
+   "``a_stream_complete``", "a done pulse finds every byte of the job's streams written"
+   "``a_switch_point``", "the input context changes only after an item with ``symbol_last`` or a marker"
+   "``a_switch_clean``", "a switch finds no unwritten byte and no open burst in either packer"
+   "``a_record_order``", "records are issued in sequence order, and a waiting record's context never repeats"
+   "``a_record_after_b``", "a record is issued only when no LLR write of its job is waiting for its response"
+   "``a_record_last``", "no LLR write of a job is issued after the job's record"
 
 ``a_stream_order``, ``a_stream_entered`` and ``a_stream_complete`` restate
 for every byte the write order proof of ``dv/formal/wr_order``, described
@@ -401,27 +275,17 @@ checks them as well. They follow each beat from the packer to the W channel
 by a copy, per beat buffer entry, of the beat's context, beat address and
 index in its burst.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "assertion", "state it ties together"
 
-   * - assertion
-     - state it ties together
-   * - ``a_input_state``
-     - the input register and the flush step against the last item taken
-   * - ``a_packer_state``
-     - fill point, mark and open burst of each packer
-   * - ``a_job_state``
-     - the bytes each job has entered, packed and written against the packer, the job table and the job's phase
-   * - ``a_ring_state``
-     - every beat buffer entry against the issued, queued or open burst that covers it
-   * - ``a_order_state``
-     - the write order FIFO, the fetch position, the staged beat and the W register against the issued bursts
-   * - ``a_response_state``
-     - the response tags, the waiting records and their response targets against the outstanding writes
-   * - ``a_token_state``
-     - the job ends in both burst FIFOs against the job-end FIFO
-   * - ``a_stream_state``
-     - every beat in flight starts where the one before it in its stream ended
+   "``a_input_state``", "the input register and the flush step against the last item taken"
+   "``a_packer_state``", "fill point, mark and open burst of each packer"
+   "``a_job_state``", "the bytes each job has entered, packed and written against the packer, the job table and the job's phase"
+   "``a_ring_state``", "every beat buffer entry against the issued, queued or open burst that covers it"
+   "``a_order_state``", "the write order FIFO, the fetch position, the staged beat and the W register against the issued bursts"
+   "``a_response_state``", "the response tags, the waiting records and their response targets against the outstanding writes"
+   "``a_token_state``", "the job ends in both burst FIFOs against the job-end FIFO"
+   "``a_stream_state``", "every beat in flight starts where the one before it in its stream ended"
 
 These lemmas are single expressions, because Yosys reads only that form.
 ``a_job_state`` clears the low five bits of each LLR base before it
