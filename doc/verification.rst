@@ -156,7 +156,9 @@ at the changed check.
 Unit testbenches
 ----------------
 
-Each unit testbench is a C++ program built by Verilator around a small
+The arithmetic blocks, ``aly_qr``, ``aly_mmse``, the K-best engine,
+``aly_idft`` and ``aly_white`` have unit testbenches. Each is a C++ program
+built by Verilator around a small
 SystemVerilog top that turns the unit's packed stream items into plain
 ports, with the unit's checkers bound. ``dv/tb/run_unit_tests.sh`` builds
 them and runs every test on its fixed seeds. The tops of ``aly_qr``, the
@@ -234,7 +236,8 @@ Measured unit figures:
    "``aly_white`` samples of a whitening job and of a linear job", "``white_rate``", "2 and 1 cycles", "2.00 and 1.00 cycles"
    "largest error of the ``aly_idft`` output against the exact transform", "every ``idft_`` test", "2^−9", "2^−9.72 (2,400 points)"
 
-The per-size cycle counts of ``aly_idft`` are in ``units/aly_idft.rst``.
+The per-size cycle counts of ``aly_idft`` are in ``units/aly_idft.rst``, and
+the tests of ``aly_mmse`` in ``units/aly_mmse.rst``.
 
 Reference model and fixed-point loss
 ------------------------------------

@@ -369,9 +369,9 @@ group inverse. The
 variable rounding shifts of steps 3 and 4 are split into a fixed shift,
 which costs nothing, and a shift by E − 9 of at most 10 places, because a
 full-width variable shift followed by the rounding add does not fit one
-cycle. Stand-alone models of these stages, mapped to the ASAP7 RVT
-slow-corner cells without wire load, arrive at 2.1 ns or earlier against
-the 3.0 ns clock. The unit has not yet been through the layout flow.
+cycle. The small build's unit meets 333 MHz after synthesis with +103.9 ps
+of slack. The large build's unit has not finished synthesis, so its timing
+is not known (``implementation.rst``, ``known_issues.rst``).
 
 Checks
 ------
@@ -447,27 +447,10 @@ Flop and RAM bits
    "large, ``DFTS_EN`` clear", "38,184", "74"
    "small", "18,378", "14"
 
-The figures are measured with aly_mmse as top, from the repository root,
-with the parameters of each row passed as ``-G`` options to ``read_slang``.
-The first command writes the file list, the second reads the macros of the
-RAM wrappers as black boxes, and the third sums width times count over the
-flop cells and counts the macros::
-
-    (echo rtl/pkg/aly_pkg.sv; grep -E '^rtl/qr/aly_arith_tables_pkg' rtl/large.f;
-     grep '^rtl/mmse/.*_pkg' rtl/large.f; grep '^rtl/common/' rtl/large.f;
-     grep -E '^rtl/qr/aly_(rsqrt|recip)' rtl/large.f;
-     grep '^rtl/mmse/' rtl/large.f | grep -v _pkg) > build/mmse.f
-    L=$FLOW_HOME/platforms/asap7/lib/NLDM
-    LIBS="$L/fakeregfile_32x46.lib $L/fakeregfile_64x64.lib $L/fakeregfile_128x64.lib $L/fakeram7_256x32.lib"
-    yosys -q -p "read_liberty -lib $LIBS;
-      read_slang -DALY_ASAP7 --no-implicit-memories -f build/mmse.f --top aly_mmse -G NUM_LAYERS=4 -G NUM_ANTENNAS=8 -G DFTS_EN=1;
-      proc; opt_clean; wreduce; tee -o build/mmse_stat.txt stat -width"
-    awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
-      $2 ~ /^fake/ {macros += $1} END {print bits " flop bits, " macros " macros"}' build/mmse_stat.txt
-
-The census of ``scripts/synth.sh`` also runs ``opt -fast`` before it
-counts, so its figures in ``implementation.rst`` are lower. Yosys splits
-the ``-p`` script at line ends, so each command must stay on one line.
-
-The macros are 32 × 46 register files, and no FIFO uses more than 13 of a
-tile's 32 words.
+The figures are measured with ``aly_mmse`` as top by the Yosys commands
+given for the engine in ``units/aly_kb.rst`` (Storage), with the file list
+of ``rtl/mmse`` and its packages, ``aly_rsqrt`` and ``aly_recip``, and the
+parameters of each row passed as ``-G`` options to ``read_slang``. The
+census of ``scripts/synth.sh`` also runs ``opt -fast`` before it counts, so
+its figures in ``implementation.rst`` are lower. The macros are 32 × 46
+register files, and no FIFO uses more than 13 of a tile's 32 words.
