@@ -300,10 +300,7 @@ does not take (595 bits in the large build).
    "Yosys, RAM macros as black boxes", "42,164", "17,715"
 
 The large build's FLOP_BITS is the figure that ``perf_target4`` reports.
-The small build runs no activity measurement. Its FLOP_BITS is the
-17,586 bits last reported for it plus the 129 bits that the abort-cut
-counters and the partial-group flag add in either build, and it equals the
-Yosys count. You can repeat the Yosys count from the
+The small build runs no activity measurement. You can repeat the Yosys count from the
 repository root with the command of ``units/aly_kb.rst`` and ``aly_qr`` as
 top (add ``-G NUM_LAYERS=2 -G NUM_ANTENNAS=4`` to ``read_slang`` for the
 small build)::
@@ -318,18 +315,12 @@ small build)::
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       END {print bits " flop bits"}' build/qr_stat.txt
 
-A count with the behavioural RAM models and Yosys implicit memories
-(``read_slang`` without ``--no-implicit-memories``, then ``proc``,
-``flatten``, ``opt_clean`` and ``memory -nomap``) gives 45,917 bits in the
-large build. It is 3,882 bits higher for two reasons. The read-data
-registers of the five RAMs over 4,096 bits (4 × 384 bits of row buffer and
-1,573 bits of result queue, 3,109 bits in all) are inside the macros on
-ASAP7. The implicit memories of steps 0 and 1 round arrays of 3 and 6
-entries up to 4 and 8, which adds 773 bits that are never written.
+The count leaves out the read-data registers of the five RAMs over 4,096
+bits, which are inside the macros on ASAP7.
 
-In perf_target4 the enables of aly_qr were high on 8.9% of flop cycles at
-one-third load in the CP-OFDM run at G = 2 (seed 0) and on 1.0% in the
-DFT-spread runs (seeds 2 and 3), against 42,164 flop bits.
+In ``perf_target4`` the enables of ``aly_qr`` are high on 8.9% of its flop
+cycles at one-third load in the CP-OFDM run at G = 2, 2.2% at G = 12 and
+0.9% in the DFT-spread runs.
 
 Shared arithmetic blocks
 ------------------------
@@ -370,23 +361,8 @@ antenna lanes carry random samples. You run both with
 ``dv/tb/run_unit_tests.sh qr_``. The small build runs every test below
 except ``qr_layers``, ``qr_dfts`` and ``qr_dfts_abort``.
 
-.. csv-table::
-   :header: "test", "seeds", "stimulus"
-
-   "``qr_random``", "1 to 3", "CP-OFDM jobs of 2 to 4 layers, every G, 0 to 40 dB"
-   "``qr_identical``", "1, 2", "two identical columns per group"
-   "``qr_saturated``", "1, 2", "channels and REs at full scale"
-   "``qr_linear``", "1, 2", "linear and single-layer jobs, pass-through rate"
-   "``qr_layers``", "1, 2", "2- and 3-layer jobs, so every step sees absent columns"
-   "``qr_abort``", "1 to 5", "CP-OFDM jobs cut short in groups, columns and REs"
-   "``qr_dfts``", "1 to 3", "DFT-spread jobs of 12, 324 and 3,240 samples and of random sizes among the 53, with linear, single-layer and CP-OFDM jobs between them, and the sample rate"
-   "``qr_dfts_abort``", "1 to 4", "DFT-spread jobs whose samples stop in the middle of a symbol, with later groups and partial columns left for the marker"
-   "``qr_throughput``", "1", "one G = 2 job with both inputs always valid"
-   "``qr_reset``", "1, 2", "reset in mid-traffic, then new jobs on the same contexts"
-   "``qr_abort_cut``", "1 to 4", "chan streams cut within a group while the REs run on past it"
-   "``qr_gate``", "1, 2", "jobs of every layer count behind a clock gate kept by the rules of ``aly_pm.rst``, closed between jobs, between groups and on the first columns of a group"
-
-Every test except ``qr_gate`` holds ``gate_open`` high. Every test except
+The tests and their seeds are listed in ``verification.rst`` (Unit
+testbenches). Every test except ``qr_gate`` holds ``gate_open`` high. Every test except
 ``qr_throughput`` and the timed part of ``qr_dfts`` and ``qr_linear`` holds
 back each input on 20% to 40% of cycles and the output
 on 20% to 50%. A DFT-spread job sets a random ``gran`` field, which the
