@@ -345,3 +345,5 @@ Checker
    "abort done", "a one-cycle pulse inside the abort, with no burst outstanding and no item offered"
    "streams", "an offered item is held until accepted; markers carry no payload; data items carry status OK"
    "start", "a held start request does not change"
+   "``a_start_inactive``", "a job is never started on a context that ``aly_rd`` still holds"
+   "``a_re_walk_active``", "the RE side walks a job only while a context is active"
