@@ -182,7 +182,8 @@ is requested only when both of its records have credit. A burst formed from
 the credit stays valid until it is chosen, because only the reader lowers
 the credit.
 
-The header and channel block of a paced symbol are read only after the RE
+The RE cursor walks the jobs in order, so while a paced job waits for
+credit no RE record of a later job is read. The header and channel block of a paced symbol are read only after the RE
 cursor has chosen the symbol's first burst of records. Jobs without PACED
 neither wait for credit nor take it.
 

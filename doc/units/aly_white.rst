@@ -236,11 +236,9 @@ whole items, whose lanes of absent layers are zero.
    "apply whitening (high and low products, row sum, whitened sample)", "``high_load``, ``low_load``, ``sum_load``, ``white_load``", "``a_absent_high``, ``a_absent_low``, ``a_absent_sum``, ``a_absent_white``"
    "apply linear estimate, stages 3 to 6", "``eq_s3_load`` to ``eq_s6_load``", "``a_absent_eq_s3`` to ``a_absent_eq_s6``"
 
-Each of these assertions was seen to fire. In a local copy of the RTL, a
-run-time switch forced each enable high in every lane whenever it was high
-in one, and ``white_layers`` seed 1 then stopped on the assertion of that
-enable. The V clear as it was before, over every lane, fired
-``a_absent_v_diag`` in the same way.
+Each of these assertions fires on a copy of the RTL in which its enable is
+forced high in every lane whenever it is high in one (``white_layers``
+seed 1).
 
 Timing
 ------
@@ -250,18 +248,9 @@ The deepest stages are the row sum of the apply stage, which adds up to 16
 partial products of one row, and the accumulate stage of the solver, which
 adds four partial products to a 72-bit sum.
 
-The unit was synthesized on its own with the flow's ``synth`` target, ``make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/config.mk ALY_BUILD=white ALY_TOP=aly_white synth``, and
-the netlist was timed with OpenSTA at the slow corner against
-``syn/constraint.sdc``, data pins only, as ``scripts/synth.sh`` does. The
-unit has not been placed or routed.
-
-.. csv-table::
-   :header: "quantity", "value"
-
-   "worst slack at 3,000 ps, slow corner", "+857.8 ps, from the apply stage's item tag to a low factor product"
-   "cells", "191,015, of which the apply stage takes 118,156"
-   "area", "24,080 µm², of which the apply stage takes 14,405 µm² and the 11 macros 907 µm²"
+Synthesis figures are in ``implementation.rst``. The large build's unit
+meets 333 MHz at the slow corner, and its worst path ends at the
+``white_qr_chan_item`` port.
 
 Size
 ----
@@ -291,7 +280,5 @@ and read only by ``slot_load`` when the solver finishes, so its reset value
 is never used. The checker asserts that the solver finishes only after a
 start since reset (``a_done_after_start``). The equivalence proof of
 mutant M32 in ``verification.rst`` assumes this rule and proves it on
-``aly_white_solve``. In the local copy
-described under "Power", ``a_done_after_start`` fired when ``done`` was
-forced high in the idle state, and ``a_group_open`` fired when the symbol
-in progress was forgotten after every group.
+``aly_white_solve``. ``a_done_after_start`` fires on a copy in which
+``done`` is forced high in the idle state.
