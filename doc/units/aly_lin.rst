@@ -131,7 +131,8 @@ Timing
 The slicer compares X · 2^19 with up to 15 multiples of MC, each formed by
 one add, in one stage. The term MC · (a1 + a0) − X · 2^20 is one small
 multiply (MC by an even number of at most 30) and a subtract in one stage,
-which is the slowest at about 2.4 ns in a stand-alone model mapped to the
-ASAP7 RVT slow-corner cells without wire load. The widest product is K · Z,
-27 × 26 bits, with a stage of its own. The unit has not yet been through the
-layout flow.
+which is the slowest stage inside the unit. The widest product is K · Z,
+27 × 26 bits, with a stage of its own. The unit meets 333 MHz after
+synthesis in both builds, with its worst paths at its ports. Placed, the
+small build's unit misses setup by 97.2 ps on ``lin_disp_item``
+(``implementation.rst``, ``known_issues.rst``).

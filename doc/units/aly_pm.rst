@@ -248,5 +248,4 @@ on ``aly_pm_quiesce`` with two ``aly_pm_gate`` instances, as for the
 DFT-spread pair, with every input free. It runs in CI under ``make
 formal``, and ``make formal PROOFS=pm_quiesce`` runs it alone.
 The harness adds four invariants that make the bound inductive. With the
-open request removed from the gate (a test copy), the proof fails in the
-base case at step 4.
+open request removed from the gate in a copy, the proof fails at step 4.
