@@ -253,9 +253,9 @@ and the record. ``aly_model_real.h`` gives the same job in double precision.
 
    "``check_qam.py``", "every bit pattern of every modulation against py3gpp's ``nrSymbolModulate``, C_m against its formula, the symbol energy table, and the bit lookup that the LLR rule uses"
    "``test_arith``", "``rnd_s`` and ``sat_w`` on both signs, ``lzc_n``, both tables, ``aly_rsqrt`` over every table index and exponent parity plus random and exhaustive inputs up to 2^20 and over the retained mantissa bits, its relative error below 2^−13, ``aly_recip`` likewise with its error below 2^−13.85, mantissa ranges, noise-floor selection, and normalized samples against v · 2^x / σ"
-   "``test_kbest``", "at every level, the survivors equal the K smallest children under the key (distance, parent rank, child rank), found by enumerating and sorting every child of every parent apart from the model's merge, for K = 4, 8, 16, every modulation, mixed modulations, random triangles, tied keys, residuals midway between two points and lists in which every survivor shares a bit; the zigzag from the nearest point of ``aly_kb.rst`` against the ranking by residual; every LLR sign against the best entry; the seed path in entry 16"
+   "``test_kbest``", "at every level, the survivors equal the K smallest children under the key (distance, parent rank, child rank), found by enumerating and sorting every child of every parent apart from the model's merge, for K = 4, 8, 16, every modulation, mixed modulations, random triangles, tied keys, residuals midway between two points and lists in which every survivor shares a bit; the zigzag from the nearest point of ``units/aly_kb.rst`` against the ranking by residual; every LLR sign against the best entry; the seed path in entry 16"
    "``test_maxlog``", "double-precision LLRs against max-log LLRs by exhaustive enumeration of every symbol vector, where K covers every vector: the list LLRs from a QR of the test's own, the model's whole chain (sorted QR, rotation, search, LLRs), and for one layer the linear demapper; 16-QAM cases also show that the uncorrected augmented metric gives different LLRs"
-   "``test_units``", "the sorted QR against a Gram-Schmidt in double precision, with every bound and the ordering rule of ``aly_qr.rst``, over random, identical, weak and saturated channels; the MMSE estimate, bias and gain against a direct solve of G x = H̃^H ỹ (within 2 · 10^−3, because the MMSE section states no bound); the linear decision against the nearest point, the pair form of ``aly_lin.rst`` against its step 5, and linear LLRs against SINR times the metric difference"
+   "``test_units``", "the sorted QR against a Gram-Schmidt in double precision, with every bound and the ordering rule of ``units/aly_qr.rst``, over random, identical, weak and saturated channels; the MMSE estimate, bias and gain against a direct solve of G x = H̃^H ỹ (within 2 · 10^−3, because the MMSE section states no bound); the linear decision against the nearest point, the pair form of ``units/aly_lin.rst`` against its step 5, and linear LLRs against SINR times the metric difference"
    "``test_job``", "every descriptor field code and the lowest-code rule, the INVALID record, sent bits against LLR signs at high SNR for every modulation, K, granularity, one and two codewords, seed, linear jobs, a shared channel block and the small build, zero noise, saturated samples and identical columns, READ_ERROR with zeroed beats, the linear decision in every seeded list, every LLR sign against the best entry, the best entry against the linear decision on orthogonal channels, and bit-true against double precision"
    "``test_dfts``", "a known answer in both modes: with layer l alone on antenna l at gain g_l, no noise on the samples and a noise variance of one in the header, every QPSK LLR is ±2 g_l², checked within 1% in double precision and within 2 in the bit-true model for 1 to 4 layers, K-best (K = 16, with and without seed) and linear, M = 12, 60 and 300; bit-true against double precision on 24 random DFT-spread jobs of 1 to 270 PRB; y, H and σ² scaled together by 2^−4, 2^−1, 2^3 and 2^6 give identical bit-true LLRs, and double LLRs within 10^−9, in both modes (C3); READ_ERROR with zeroed beats; the double-precision whitening against a direct computation with the test's own matrix inverse (D, Hw^H Hw against Φ Σ_w^−1 Φ, Hw^H w against Φ Σ_w^−1 xs, the scaled samples against a direct inverse DFT, bias and gain), within 10^−9; the seed rule (below)"
    "``check_cli.py``", "job files written from Python through ``aly_model_cli``: record fields, stream lengths, LLR signs, a beat error and an INVALID job"

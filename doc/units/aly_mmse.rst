@@ -135,7 +135,7 @@ than the job's layers) drops the partial group. The RE marker waits until
 the channel marker has passed through the group pipeline.
 
 An RE whose group an abort cut short is dropped without output, as
-``aly_qr`` does (``aly_rd.rst``, "Abort"). For a job with MMSE this is the
+``aly_qr`` does (``units/aly_rd.rst``, "Abort"). For a job with MMSE this is the
 first RE of a group that finds its own job's channel marker at the head of
 the result FIFO. For a job without MMSE the unit keeps, per context, the
 number of complete groups not yet started by an RE and whether the channel

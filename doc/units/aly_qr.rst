@@ -113,7 +113,7 @@ marker whose status is not ABORTED.
 
 A group whose columns stop part-way is dropped when the channel marker
 arrives. An RE whose group an abort cut short is then dropped without
-output, as ``aly_mmse`` does (``aly_rd.rst``, "Abort"). For a job with a
+output, as ``aly_mmse`` does (``units/aly_rd.rst``, "Abort"). For a job with a
 decomposition this is an RE that finds its own job's channel marker at the
 head of the result queue. For a CP-OFDM job without one, the rotator keeps
 per context the number of complete groups not yet started by an RE and
