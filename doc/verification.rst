@@ -236,8 +236,73 @@ Measured unit figures:
    "``aly_white`` samples of a whitening job and of a linear job", "``white_rate``", "2 and 1 cycles", "2.00 and 1.00 cycles"
    "largest error of the ``aly_idft`` output against the exact transform", "every ``idft_`` test", "2^−9", "2^−9.72 (2,400 points)"
 
-The per-size cycle counts of ``aly_idft`` are in ``units/aly_idft.rst``, and
-the tests of ``aly_mmse`` in ``units/aly_mmse.rst``.
+The tests of ``aly_mmse`` are listed in ``units/aly_mmse.rst``.
+``idft_cycles`` checks every size against the counts that
+``units/aly_idft.rst`` states, and fails a size if any measured count is
+above its stated one. The first two counts run from the edge that takes
+subcarrier 0, or subcarrier M − 1, to the edge that takes sample M − 1 of a
+symbol sent alone, with no input gaps and the output always ready. The
+interval is the mean spacing of the last outputs of ten symbols sent back
+to back. The error is the largest normalized error of z · 2^(E − 14) at
+the port against the exact transform. Every size measured exactly its
+stated counts.
+
+.. csv-table:: ``aly_idft`` per size, ``dv/tb/run_unit_tests.sh idft_`` (cycles from ``idft_cycles`` seed 1, errors over every ``idft_`` test)
+   :header: "M", "layers L", "passes P", "first input to last output", "last input to last output", "interval back to back", "P · L · M / 4", "largest error at the port"
+
+   "12", "4", "2", "85", "74", "58", "24", "2^−11.33"
+   "24", "4", "3", "162", "139", "111", "72", "2^−10.83"
+   "36", "4", "3", "225", "190", "150", "108", "2^−10.77"
+   "48", "4", "3", "273", "226", "174", "144", "2^−10.84"
+   "60", "4", "3", "339", "280", "216", "180", "2^−10.61"
+   "72", "4", "4", "478", "407", "331", "288", "2^−10.48"
+   "96", "4", "4", "614", "519", "419", "384", "2^−10.54"
+   "108", "4", "4", "689", "582", "470", "432", "2^−10.70"
+   "120", "4", "4", "768", "649", "525", "480", "2^−10.68"
+   "144", "4", "4", "901", "758", "610", "576", "2^−10.62"
+   "180", "4", "4", "1,131", "952", "768", "720", "2^−10.24"
+   "192", "4", "4", "1,189", "998", "802", "768", "2^−10.58"
+   "216", "4", "5", "1,562", "1,347", "1,127", "1,080", "2^−10.49"
+   "240", "4", "4", "1,479", "1,240", "996", "960", "2^−10.64"
+   "288", "4", "5", "2,058", "1,771", "1,479", "1,440", "2^−10.41"
+   "300", "4", "4", "1,843", "1,544", "1,240", "1,200", "2^−10.32"
+   "324", "4", "5", "2,321", "1,998", "1,670", "1,620", "2^−10.48"
+   "360", "4", "5", "2,572", "2,213", "1,849", "1,800", "2^−10.46"
+   "384", "4", "5", "2,730", "2,347", "1,959", "1,920", "2^−10.60"
+   "432", "4", "5", "3,065", "2,634", "2,198", "2,160", "2^−10.38"
+   "480", "4", "5", "3,404", "2,925", "2,441", "2,400", "2^−10.59"
+   "540", "4", "5", "3,827", "3,288", "2,744", "2,700", "2^−10.28"
+   "576", "4", "5", "4,073", "3,498", "2,918", "2,880", "2^−10.42"
+   "600", "4", "5", "4,252", "3,653", "3,049", "3,000", "2^−10.38"
+   "648", "4", "6", "5,238", "4,591", "3,939", "3,888", "2^−10.38"
+   "720", "4", "5", "5,083", "4,364", "3,640", "3,600", "2^−10.43"
+   "768", "4", "5", "5,417", "4,650", "3,878", "3,840", "2^−10.62"
+   "864", "4", "6", "6,958", "6,095", "5,227", "5,184", "2^−10.33"
+   "900", "4", "5", "6,355", "5,456", "4,552", "4,500", "2^−10.29"
+   "960", "4", "5", "6,763", "5,804", "4,840", "4,800", "2^−10.45"
+   "972", "4", "6", "7,825", "6,854", "5,878", "5,832", "2^−10.29"
+   "1,080", "4", "6", "8,696", "7,617", "6,533", "6,480", "2^−10.28"
+   "1,152", "4", "6", "9,262", "8,111", "6,955", "6,912", "2^−10.13"
+   "1,200", "4", "5", "8,443", "7,244", "6,040", "6,000", "2^−10.02"
+   "1,296", "3", "6", "8,463", "7,168", "5,868", "5,832", "2^−10.33"
+   "1,440", "3", "6", "9,402", "7,963", "6,519", "6,480", "2^−10.31"
+   "1,500", "3", "5", "8,666", "7,167", "5,663", "5,625", "2^−10.29"
+   "1,536", "3", "6", "10,024", "8,489", "6,949", "6,912", "2^−10.25"
+   "1,620", "2", "6", "8,141", "6,522", "4,898", "4,860", "2^−10.24"
+   "1,728", "2", "6", "8,673", "6,946", "5,214", "5,184", "2^−10.34"
+   "1,800", "2", "6", "9,040", "7,241", "5,437", "5,400", "2^−10.25"
+   "1,920", "2", "6", "9,636", "7,717", "5,793", "5,760", "2^−10.38"
+   "1,944", "2", "7", "10,732", "8,789", "6,841", "6,804", "2^−10.24"
+   "2,160", "2", "6", "10,835", "8,676", "6,512", "6,480", "2^−10.27"
+   "2,304", "2", "6", "11,553", "9,250", "6,942", "6,912", "2^−10.20"
+   "2,400", "2", "6", "12,036", "9,637", "7,233", "7,200", "2^−9.72"
+   "2,592", "1", "7", "9,839", "7,248", "4,919.5", "4,536", "2^−10.21"
+   "2,700", "1", "6", "9,558", "6,859", "4,779", "4,050", "2^−10.18"
+   "2,880", "1", "6", "10,187", "7,308", "5,093.5", "4,320", "2^−10.29"
+   "2,916", "1", "7", "11,057", "8,142", "5,528.5", "5,103", "2^−10.19"
+   "3,000", "1", "6", "10,610", "7,611", "5,305", "4,500", "2^−10.24"
+   "3,072", "1", "6", "10,859", "7,788", "5,429.5", "4,608", "2^−10.47"
+   "3,240", "1", "7", "12,272", "9,033", "6,136", "5,670", "2^−9.93"
 
 Reference model and fixed-point loss
 ------------------------------------
