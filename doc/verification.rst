@@ -693,7 +693,7 @@ tasks, one proof per job slot, each under ``ulimit -v`` of 4 GB and a
 A folder that holds an ``OUTSIDE_CI`` file is skipped, and the runner
 prints the reason in the file.
 
-.. csv-table:: Proofs of ``make formal``, ``.ci/run`` of commit bad7e20 (8 of 8 passed)
+.. csv-table:: Proofs of ``make formal``, all passed in the ``.ci/run`` of commit bad7e20, run time of a single run of each
    :header: "property", "harness and task", "sizes", "engine", "depth", "run time"
 
    "every LLR byte is written once, after it entered, with its own value, never after the byte that follows it (``a_stream_order``, ``a_stream_entered``)", "``wr_order``, ``writes``", "``aly_wr``, 2 layers, real widths", "smtbmc yices", "bounded, depth 11", "128 s"
@@ -800,9 +800,9 @@ Results
 
 The figures below are from the ``.ci/run`` of commits 7030a4d and bad7e20,
 which gave the same figures, except where a row names another run. Every
-run matched the model except the listed known failures
-(``dfts_mixed_traffic`` seeds 0 to 3 and 6, ``rule_abort_outcome`` seeds 1
-and 2 of both builds).
+run passed except the listed known failures (``dfts_mixed_traffic`` seeds 0
+to 3 and 6, ``rule_abort_outcome`` seeds 1 and 2 of both builds), and the
+LLRs and records of those runs matched the model as well.
 
 .. csv-table:: Target figures, ``make test``
    :header: "figure", "test", "requirement", "measured"
