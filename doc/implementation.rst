@@ -351,7 +351,8 @@ Cells and area count standard cells (with buffers, hold and tie cells,
 without fillers and taps) and macros. Slack is the worst after detailed
 route on extracted wires. Peak memory is the largest peak resident memory
 of one flow step, and flow time the sum of the flow's steps on two cores.
-The runs used ``NUM_CORES=2 ALY_PNR_MEMORY_KB=7000000``.
+The runs used ``NUM_CORES=2`` and ``ALY_PNR_MEMORY_KB=7000000``
+(5,000,000 for the small ``aly_pm``).
 
 .. csv-table:: ``make pnr`` (``scripts/pnr.sh <build> <work> <unit>``)
    :header: "unit", "build", "cells", "area (µm²)", "utilization", "unrouted", "DRC", "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "flow time (min)", "peak memory (GB)", "reset check", "commit"
