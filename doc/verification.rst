@@ -221,6 +221,20 @@ own rules.
    "``white_reset``", "three rounds of four jobs, reset after a random number of samples or 5 to 600 cycles into the run, then eight jobs that must run clean", "1 2"
    "``white_rate``", "three symbols per job with no gaps and no backpressure, at 3,240 × 1, 1,200 × 4 K-best and linear, 1,536 × 3, 2,400 × 2, 96, 60 and 12 samples", "1"
 
+.. csv-table:: ``aly_mmse`` tests, ``dv/tb/run_unit_tests.sh mmse_``
+   :header: "test", "stimulus"
+
+   "``mmse_random``", "CP-OFDM jobs of every detector, DFT-spread jobs and INVALID jobs, 1 to 4 layers, every granularity, random gaps and backpressure on all three outputs"
+   "``mmse_dfts``", "DFT-spread jobs with a ginv output that is ready 15% of the time"
+   "``mmse_corners``", "zero, saturated and identical-column channels"
+   "``mmse_abort``", "jobs cut at any RE and any channel column, partial groups included, with ABORTED markers"
+   "``mmse_reset``", "reset at a random cycle under traffic, three times, then a full run"
+   "``mmse_rate``", "a 4-layer DFT-spread job and the same CP-OFDM job at granularity 2 and 12, which must take the same number of cycles"
+
+``mmse_small`` runs ``mmse_random``, ``mmse_corners``, ``mmse_abort`` and
+``mmse_reset`` with CP-OFDM jobs of 1 or 2 layers. Each test also checks
+that the unit is idle after its last item.
+
 Measured unit figures:
 
 .. csv-table::
@@ -236,7 +250,6 @@ Measured unit figures:
    "``aly_white`` samples of a whitening job and of a linear job", "``white_rate``", "2 and 1 cycles", "2.00 and 1.00 cycles"
    "largest error of the ``aly_idft`` output against the exact transform", "every ``idft_`` test", "2^−9", "2^−9.72 (2,400 points)"
 
-The tests of ``aly_mmse`` are listed in ``units/aly_mmse.rst``.
 ``idft_cycles`` checks every size against the counts that
 ``units/aly_idft.rst`` states, and fails a size if any measured count is
 above its stated one. The first two counts run from the edge that takes

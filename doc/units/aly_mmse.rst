@@ -410,32 +410,14 @@ k ≥ L makes none and does not start its root.
 Verification
 ------------
 
-The unit testbench in ``dv/tb/mmse`` builds ``aly_mmse`` with the large
-build's parameters and ``DFTS_EN`` set, together with its checkers. It
-drives channel and RE streams of mixed jobs and compares every eq item with
+The unit testbench in ``dv/tb/mmse`` compares every eq item with
 ``mmse_equalize`` and every ginv item with ``group_inverse`` of the
-reference model, bit for bit, headers and markers included. The same
-bench also runs as ``mmse_small`` with the small build's parameters
-(``DFTS_EN`` clear), where it drives random samples on the four antenna
-lanes the build lacks and expects the results of a four-antenna model.
-You run both with ``dv/tb/run_unit_tests.sh mmse_``.
-
-.. csv-table::
-   :header: "test", "stimulus"
-
-   "``mmse_random``", "CP-OFDM jobs of every detector, DFT-spread jobs and INVALID jobs, 1 to 4 layers, every granularity, random gaps and backpressure on all three outputs"
-   "``mmse_dfts``", "DFT-spread jobs with a ginv output that is ready 15% of the time"
-   "``mmse_corners``", "zero, saturated and identical-column channels"
-   "``mmse_abort``", "jobs cut at any RE and any channel column, partial groups included, with ABORTED markers"
-   "``mmse_reset``", "reset at a random cycle under traffic, three times, then a full run"
-   "``mmse_rate``", "a 4-layer DFT-spread job and the same CP-OFDM job at granularity 2 and 12, which must take the same number of cycles"
-
-``mmse_small`` runs ``mmse_random``, ``mmse_corners``, ``mmse_abort`` and
-``mmse_reset`` with CP-OFDM jobs of 1 or 2 layers.
-
-Each test also checks that the unit is idle after its last item. The
-``mmse_rate`` run of seed 1 took 1,806 cycles for 600 REs at granularity 2
-and 1,208 at granularity 12, in both modes.
+reference model, bit for bit, headers and markers included. It runs with
+the large build's parameters and, as ``mmse_small``, with the small build's,
+where the four antenna lanes that the build lacks carry random samples.
+``verification.rst`` (Unit testbenches) lists its tests. The ``mmse_rate``
+run of seed 1 takes 1,806 cycles for 600 REs at granularity 2 and 1,208 at
+granularity 12, in both modes.
 
 Flop and RAM bits
 -----------------
