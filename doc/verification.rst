@@ -34,8 +34,7 @@ all their builds and runs (``scripts/pool.py``), longest job first by the
 processor times in ``dv/run_times.tsv``. Set it to the number of cores you
 can spare. ``dv/known_failures.txt`` names the runs that are reported as
 known failures instead of failing the target, and every one of them is in
-``known_issues.rst``. A check that cannot run, a missing tool or file, a
-time-out and an undecided proof all fail.
+``known_issues.rst``.
 
 Top-level testbench
 -------------------
