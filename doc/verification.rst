@@ -22,7 +22,7 @@ You run the whole suite from the repository root:
 .. csv-table::
    :header: "target", "what it runs", "fails when"
 
-   "``make lint``", "Verible format check of every listed source, Verilator ``-Wall`` and slang on both builds with the checkers", "a warning, a file not in Verible format, or a file on which Verible's formatting does not converge"
+   "``make lint``", "Verible format check of every listed source, Verilator ``-Wall`` and slang on both builds with the checkers", "Verilator or slang fails, or a file is not in Verible format or does not converge under it"
    "``make elab``", "Yosys ``read_slang`` elaboration of both builds (``scripts/elab.sh``)", "a latch, a combinational loop or a multiple driver"
    "``make test``", "model self-checks, unit testbenches, the quick fixed-point loss run and the top-level tests of both builds, with coverage counting on", "any run fails that is not a listed known failure"
    "``make coverage``", "merges the counts of ``make test`` (``scripts/coverage.sh``)", "lines or branches below 90%, or a cover point not hit"
