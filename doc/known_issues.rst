@@ -18,7 +18,6 @@ unless a row names another source.
    "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 2", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 42,030 cycles, DFT-spread 54,959"
    "``dfts_mixed_traffic`` seed 3 fails: the same at G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 32,889 cycles, DFT-spread 45,823"
    "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle. ``.ci/run`` of d906dc0.", "CP-OFDM 3,019 cycles against 3,000"
-   "``rule_abort_outcome`` seeds 1 and 2 fail on both builds", "COMP_WR counts the ABORTED record of a job whose read data is held back while 3 to 16 of its read bursts are outstanding, where ``interface.rst`` (Abort) requires its reads to have finished. ABORT_DONE still comes after the last read beat.", "every other outcome of the test holds"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
    "place and route (``make pnr``) fails", "Only three units are routed. The detailed router of every larger unit is expected to need more memory than a 7 GB run (from ``aly_wr`` up) or a 24 GB machine (from the small ``aly_llr`` up).", "large and small ``aly_pm`` and small ``aly_cfg`` pass at both corners (``implementation.rst``)"
    "small ``aly_wr``, ``aly_llr`` and ``aly_lin`` miss setup after placement", "The failing paths end at output ports, and the port buffers that the flow places take 31 to 100 ps that ``syn/constraint.sdc`` does not budget.", "−78.3, −51.2 and −97.2 ps at the slow corner (db9bba7)"

@@ -254,7 +254,10 @@ The status is, in order of precedence:
 
 A marker of a job that is not aborted leaves only after every read of the
 job, in both streams, has returned, so both markers carry the full read
-status. A marker with ABORTED does not wait.
+status. An ABORTED marker leaves only once no read burst of its job is
+outstanding in either stream. It is offered 5 cycles after the last R beat
+of the job when it waits for that beat. Software frees the job's input
+buffers on its record, so the block must not read them after that.
 
 Read errors
 -----------
@@ -344,6 +347,7 @@ Checker
    "busy", "high while a burst is outstanding or an item is offered"
    "credit", "a take is nonzero and never exceeds ``cfg_rd_credit``"
    "abort done", "a one-cycle pulse inside the abort, with no burst outstanding and no item offered"
+   "``a_chan_aborted_drained``, ``a_re_aborted_drained``", "no ABORTED marker is offered while a read burst of its job is outstanding"
    "streams", "an offered item is held until accepted; markers carry no payload; data items carry status OK"
    "start", "a held start request does not change"
    "``a_start_inactive``", "a job is never started on a context that ``aly_rd`` still holds"
