@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <iterator>
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
@@ -262,6 +263,7 @@ void AxilMaster::sample(Valy_top* dut, uint64_t cycle) {
     tb_.check(read_.active && read_.ar_done, "s_axil RVALID without an AR");
 
   // write channels
+  if (dut->s_axil_bvalid && write_.active && !write_.resp_cycle) write_.resp_cycle = cycle;
   if (dut->s_axil_awvalid && dut->s_axil_awready) {
     write_.aw_done = true;
     write_.accept_cycle = cycle;
@@ -283,6 +285,7 @@ void AxilMaster::sample(Valy_top* dut, uint64_t cycle) {
   }
 
   // read channels
+  if (dut->s_axil_rvalid && read_.active && !read_.resp_cycle) read_.resp_cycle = cycle;
   if (dut->s_axil_arvalid && dut->s_axil_arready) {
     read_.ar_done = true;
     read_.accept_cycle = cycle;
@@ -396,6 +399,45 @@ int AxiMemory::write_count(uint32_t address) const {
 
 bool AxiMemory::chance(int percent) { return tb_.chance(percent); }
 
+// ---------------------------------------------------------------- freed input
+
+void FreedInputs::release(uint32_t low, uint32_t high, const Owner& owner) {
+  if (high <= low) return;
+
+  // cut the older ranges that overlap
+  auto it = ranges_.upper_bound(low);
+  if (it != ranges_.begin() && std::prev(it)->second.high > low) --it;
+  std::vector<std::pair<uint32_t, Range>> kept;
+  while (it != ranges_.end() && it->first < high) {
+    if (it->first < low) kept.emplace_back(it->first, Range{low, it->second.owner});
+    if (it->second.high > high) kept.emplace_back(high, Range{it->second.high, it->second.owner});
+    it = ranges_.erase(it);
+  }
+  for (auto& piece : kept) ranges_.insert(piece);
+  ranges_[low] = Range{high, owner};
+}
+
+const FreedInputs::Owner* FreedInputs::find(uint32_t address) const {
+  auto it = ranges_.upper_bound(address);
+  if (it == ranges_.begin()) return nullptr;
+  --it;
+  return address < it->second.high ? &it->second.owner : nullptr;
+}
+
+void AxiMemory::check_freed(const char* what, uint32_t beat, uint64_t cycle) {
+  if (!input_owner) return;
+  ++freed_reads_checked;
+  ++tb_.checks;
+  const FreedInputs::Owner* owner = freed.find(beat);
+  if (!owner || input_owner->in_flight(beat)) return;
+  static const char* statuses[] = {"OK", "INVALID", "READ_ERROR", "WRITE_ERROR", "ABORTED"};
+  tb_.fail(format("%s of 0x%08x on cycle %llu reads the %s of symbol %d of job seq %u, whose "
+                  "%s record was written on cycle %llu and released that input",
+                  what, beat, (unsigned long long)cycle, owner->kind, owner->symbol, owner->seq,
+                  owner->status < 5 ? statuses[owner->status] : "unknown-status",
+                  (unsigned long long)owner->record_cycle));
+}
+
 void AxiMemory::drive(Valy_top* dut) {
   const bool live = !tb_.in_reset();
   arready_ = live && !chance(wait_percent);
@@ -499,6 +541,8 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
                 dut->m_axi_arsize, dut->m_axi_arburst, dut->m_axi_arlock,
                 dut->m_axi_arcache, dut->m_axi_arprot, dut->m_axi_arqos);
     tb_.check(reads_.size() < 16, "more than 16 read bursts outstanding");
+    for (uint32_t i = 0; i <= dut->m_axi_arlen; ++i)
+      check_freed("AR burst beat", dut->m_axi_araddr + 32 * i, cycle);
     reads_.push_back(ReadBurst{
         dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, 0,
         cycle + tb_.uniform(read_latency_min, read_latency_max)});
@@ -512,6 +556,7 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
     ReadBurst& burst = reads_.front();
     const uint32_t beat = burst.address + 32u * burst.next;
     ++read_beats;
+    check_freed("R beat", beat, cycle);
     for (auto& hook : read_beat_hooks) hook(beat, cycle);
     if (++burst.next == burst.beats) reads_.pop_front();
   }
@@ -554,6 +599,7 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
       set_byte(address, (uint8_t)(dut->m_axi_wdata[b / 4] >> (8 * (b % 4))));
     }
     ++write_beats;
+    if (input_owner) input_owner->beat_written(beat, strobe, cycle);
     for (auto& hook : write_beat_hooks) hook(beat, strobe, cycle);
     const bool last = burst.next == burst.beats - 1;
     tb_.check(dut->m_axi_wlast == last,

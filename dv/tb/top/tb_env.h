@@ -57,7 +57,11 @@ class AxilMaster {
   uint32_t read_data() const { return read_.data; }
   uint64_t write_accept_cycle() const { return write_.accept_cycle; }
   uint64_t write_data_cycle() const { return write_.data_cycle; }
+  // first cycle with BVALID high, the first with the write in effect
+  uint64_t write_resp_cycle() const { return write_.resp_cycle; }
   uint64_t read_accept_cycle() const { return read_.accept_cycle; }
+  // first cycle with RVALID high for the last read
+  uint64_t read_resp_cycle() const { return read_.resp_cycle; }
 
   int write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
   uint32_t read(uint32_t address, int* resp = nullptr);
@@ -80,7 +84,7 @@ class AxilMaster {
     int aw_delay = 0, w_delay = 0, b_delay = 0;
     bool aw_done = false, w_done = false;
     int resp = 0;
-    uint64_t accept_cycle = 0, data_cycle = 0;
+    uint64_t accept_cycle = 0, data_cycle = 0, resp_cycle = 0;
   };
   struct Read {
     bool active = false;
@@ -89,7 +93,7 @@ class AxilMaster {
     bool ar_done = false;
     int resp = 0;
     uint32_t data = 0;
-    uint64_t accept_cycle = 0;
+    uint64_t accept_cycle = 0, resp_cycle = 0;
   };
   Tb& tb_;
   Write write_;
@@ -97,6 +101,40 @@ class AxilMaster {
   bool b_seen_ = false, r_seen_ = false;
   uint32_t r_seen_data_ = 0;
   int b_seen_resp_ = 0, r_seen_resp_ = 0;
+};
+
+// Input buffers of jobs whose completion records have been written, each
+// with the job that released it. A newer release of a byte replaces the
+// older one.
+class FreedInputs {
+ public:
+  struct Owner {
+    uint32_t seq = 0;
+    uint32_t status = 0;
+    uint64_t record_cycle = 0;
+    const char* kind = "";
+    int symbol = 0;
+  };
+  void release(uint32_t low, uint32_t high, const Owner& owner);
+  const Owner* find(uint32_t address) const;
+  size_t ranges() const { return ranges_.size(); }
+
+ private:
+  struct Range {
+    uint32_t high;
+    Owner owner;
+  };
+  std::map<uint32_t, Range> ranges_;  // by low address, disjoint
+};
+
+// The side that knows the jobs: it is told of every W beat, releases the
+// input of a job whose record the beat writes, and says which bytes a job
+// still in flight names.
+class InputOwner {
+ public:
+  virtual ~InputOwner() = default;
+  virtual void beat_written(uint32_t beat, uint32_t strobe, uint64_t cycle) = 0;
+  virtual bool in_flight(uint32_t address) const = 0;
 };
 
 // sparse byte memory and AXI4 slave on m_axi
@@ -140,6 +178,11 @@ class AxiMemory {
                                  uint64_t cycle)>>
       write_beat_hooks;
 
+  // freed-buffer check, fed by the driver
+  InputOwner* input_owner = nullptr;
+  FreedInputs freed;
+  uint64_t freed_reads_checked = 0;
+
   // statistics
   uint64_t read_beats = 0, write_beats = 0, bresp_count = 0;
   uint64_t last_write_resp_cycle = 0;
@@ -180,6 +223,7 @@ class AxiMemory {
                    uint32_t cache, uint32_t prot, uint32_t qos);
   Region* region_of(uint32_t address);
   bool chance(int percent);
+  void check_freed(const char* what, uint32_t beat, uint64_t cycle);
 
   Tb& tb_;
   std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;

@@ -116,6 +116,28 @@ aly_model::BuildConfig model_build(const Build& build) {
   return config;
 }
 
+// Fields outside their range are clamped, so an INVALID descriptor still
+// names bounded buffers.
+std::vector<InputRange> input_ranges(const Build& build, const std::array<uint32_t, 8>& desc) {
+  const int layers = std::max(1, std::min((int)(desc[0] >> 8 & 7), build.layers));
+  const int prb = std::max(1, std::min((int)(desc[1] & 0x1FF), build.prb_limit));
+  const int symbols = std::max(1, std::min((int)(desc[1] >> 12 & 0xF), 14));
+  const uint32_t m = 12u * prb;
+  const uint32_t record = (uint32_t)build.record_bytes();
+  const uint32_t re_bytes = 32 + m * record;
+  const uint32_t ch_bytes = m / gran_size(desc[0] >> 14 & 3) * layers * record;
+  std::vector<InputRange> ranges;
+  for (int s = 0; s < symbols; ++s) {
+    const uint32_t re = (desc[ALY_DESC_RE_BASE] + s * desc[ALY_DESC_RE_STRIDE]) & ~31u;
+    const uint32_t ch = (desc[ALY_DESC_CH_BASE] + s * desc[ALY_DESC_CH_STRIDE]) & ~31u;
+    ranges.push_back(InputRange{re, re + 32, "header", s});
+    ranges.push_back(InputRange{re + 32, re + ((re_bytes + 31) & ~31u), "RE records", s});
+    if (s == 0 || desc[ALY_DESC_CH_STRIDE] != 0)
+      ranges.push_back(InputRange{ch, ch + ((ch_bytes + 31) & ~31u), "channel block", s});
+  }
+  return ranges;
+}
+
 // ---------------------------------------------------------------- images
 
 uint32_t Allocator::take(uint32_t size, Tb& tb, bool jitter) {
@@ -318,6 +340,43 @@ Driver::Driver(Tb& tb, uint32_t base) : comp_base(base), tb_(tb) {
         if (address >= comp_base && address < comp_base + 64 * 32)
           ++record_acks;
       });
+  tb.mem.input_owner = this;
+}
+
+Driver::~Driver() {
+  if (tb_.mem.input_owner == this) tb_.mem.input_owner = nullptr;
+}
+
+void Driver::beat_written(uint32_t beat, uint32_t strobe, uint64_t cycle) {
+  if (!strobe || beat < comp_base || beat - comp_base >= 64 * 32) return;
+
+  // Records come in job order, so the oldest job without a record that
+  // owns this slot is the one.
+  const unsigned slot = (beat - comp_base) / 32;
+  for (Job& job : pending) {
+    if (job.record_cycle || (job.seq & 63) != slot) continue;
+    job.record_cycle = cycle;
+    FreedInputs::Owner owner;
+    owner.seq = job.seq;
+    owner.status = ALY_REC_STATUS(tb_.mem.word(beat));
+    owner.record_cycle = cycle;
+    for (const InputRange& range : input_ranges(tb_.build, job.desc)) {
+      owner.kind = range.kind;
+      owner.symbol = range.symbol;
+      tb_.mem.freed.release(range.low, range.high, owner);
+    }
+    ++inputs_released;
+    return;
+  }
+}
+
+bool Driver::in_flight(uint32_t address) const {
+  for (const Job& job : pending) {
+    if (job.record_cycle) continue;
+    for (const InputRange& range : input_ranges(tb_.build, job.desc))
+      if (address >= range.low && address < range.high) return true;
+  }
+  return false;
 }
 
 void Driver::start(bool enable) {

@@ -54,6 +54,15 @@ uint8_t expected_field(const Build& build, const std::array<uint32_t, 8>& d);
 std::array<uint32_t, 8> encode(const JobSpec& spec);
 std::string describe(const JobSpec& spec);
 
+// the header, RE and channel bytes that a descriptor names, one entry per
+// symbol and buffer, rounded out to whole beats
+struct InputRange {
+  uint32_t low, high;
+  const char* kind;
+  int symbol;
+};
+std::vector<InputRange> input_ranges(const Build& build, const std::array<uint32_t, 8>& desc);
+
 struct Job {
   JobSpec spec;
   std::array<uint32_t, 8> desc{};
@@ -64,6 +73,7 @@ struct Job {
   // paced RE records and their bytes, written at air time
   std::vector<std::pair<uint32_t, std::vector<uint8_t>>> paced_records;
   bool expect_write_error = false;
+  uint64_t record_cycle = 0;  // first W beat of its record, zero before
 };
 
 // bump allocator for job buffers
@@ -82,9 +92,17 @@ Job make_job(Tb& tb, Allocator& allocator, const JobSpec& spec,
 JobSpec random_spec(Tb& tb, const RandomJobOptions& options);
 
 // software side of the ring and completion ring
-class Driver {
+class Driver : public InputOwner {
  public:
   Driver(Tb& tb, uint32_t comp_base);
+  ~Driver() override;
+  Driver(const Driver&) = delete;
+  Driver& operator=(const Driver&) = delete;
+
+  // freed-buffer check: a record releases its job's input
+  void beat_written(uint32_t beat, uint32_t strobe, uint64_t cycle) override;
+  bool in_flight(uint32_t address) const override;
+  int inputs_released = 0;
 
   void start(bool enable = true);
   void submit(std::vector<Job>& jobs);
