@@ -98,6 +98,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"rule_invalid_no_reads", tb::test_rule_invalid_no_reads},
       {"rule_ring_tail_wrap", tb::test_rule_ring_tail_wrap},
       {"rule_quiesce_waits", tb::test_rule_quiesce_waits},
+      {"rule_write_effect", tb::test_rule_write_effect},
   };
   return table;
 }

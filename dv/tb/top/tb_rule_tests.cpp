@@ -74,6 +74,40 @@ void idle_abort(Tb& tb) {
   tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_ABORT_DONE);
 }
 
+// The cycle whose state a register read returns. RDATA comes from a flop,
+// so it holds the state of the cycle before RVALID rises at the latest.
+uint64_t read_state_cycle(Tb& tb) { return tb.axil.read_resp_cycle() - 1; }
+
+// The offset of the first read state that shows a register write, counted
+// from the first cycle with the write's BVALID high. The register map makes
+// a write take effect on the edge on which BVALID rises, which puts it at 0.
+// prepare() runs before every write and returns the value the write leaves.
+int64_t write_effect(Tb& tb, uint32_t address, const std::function<uint32_t(uint32_t*)>& prepare,
+                     const char* name) {
+  Boundary shown;
+  for (int round = 0; round < 15; ++round) {
+    uint32_t data = 0;
+    const uint32_t after = prepare(&data);
+    const uint32_t before = tb.axil.rd(address);
+    tb.check(before != after, format("%s: the write must change the value", name));
+    uint32_t seen = 0;
+    write_then_read(tb, address, data, round % 5, address, &seen);
+    const int64_t offset = (int64_t)read_state_cycle(tb) - (int64_t)tb.axil.write_resp_cycle();
+    tb.check(seen == before || seen == after,
+             format("%s reads 0x%08x around its write, from 0x%08x to 0x%08x", name, seen,
+                    before, after));
+    shown.add(offset, seen == after);
+    if (round == 0)
+      tb.note(format("%s: write taken on cycle %llu with BVALID from %llu, read taken on %llu "
+                     "with RVALID from %llu",
+                     name, (unsigned long long)write_taken(tb),
+                     (unsigned long long)tb.axil.write_resp_cycle(),
+                     (unsigned long long)tb.axil.read_accept_cycle(),
+                     (unsigned long long)tb.axil.read_resp_cycle()));
+  }
+  return shown.edge(tb, format("%s after its write", name).c_str());
+}
+
 Job any_invalid_job(Tb& tb, Allocator& allocator) {
   const auto codes = applicable_codes(tb.build);
   return invalid_job(tb, allocator, codes[tb.uniform(0, codes.size() - 1)], false);
@@ -333,7 +367,9 @@ void test_rule_load_high_edges(Tb& tb) {
 
 // An INPUT_CREDIT write in the cycle an abort completes sets the credit to
 // the written value. The abort is held by an in-flight job's record, and the
-// credit clear is timed from that record's B response.
+// credit clear, the fall of ABORTING and the rise of ABORT_DONE are timed
+// from that record's B response. All three mark the completion, so they
+// must share one edge, and the credit writes are swept around it.
 void test_rule_abort_credit(Tb& tb) {
   tb.reset((int)tb.uniform(1, 30));
   randomize_memory_timing(tb, 0);
@@ -346,6 +382,19 @@ void test_rule_abort_credit(Tb& tb) {
   tb.mem.write_resp_hooks.push_back([&](uint32_t address, int, int, uint64_t cycle) {
     if (address >= driver.comp_base && address - driver.comp_base < 64 * 32) record_cycle = cycle;
   });
+
+  // the edge on which a credit write takes effect, against its BVALID
+  const int64_t write_edge = write_effect(
+      tb, ALY_REG_INPUT_CREDIT,
+      [&](uint32_t* data) {
+        idle_abort(tb);
+        *data = (uint32_t)tb.uniform(1, 999);
+        return *data;
+      },
+      "INPUT_CREDIT");
+  tb.note(format("first cycle with a credit write in effect %lld cycles from its BVALID",
+                 (long long)write_edge));
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
 
   const uint32_t loaded = (uint32_t)tb.uniform(1000, 9000);
   auto arm = [&] {
@@ -380,46 +429,81 @@ void test_rule_abort_credit(Tb& tb) {
     settle();
     tidy();
   }
-  Boundary clear;
-  for (int round = 0; round < 24; ++round) {
+  // reads of INPUT_CREDIT, STATUS and IRQ_STATUS at offsets around it
+  Boundary clear, aborting, done;
+  for (int round = 0; round < 72; ++round) {
     const int64_t gap = std::max<int64_t>(0, coarse - 5 + round % 8);
+    const int which = round / 8 % 3;
+    const uint32_t address = which == 0   ? ALY_REG_INPUT_CREDIT
+                             : which == 1 ? ALY_REG_STATUS
+                                          : ALY_REG_IRQ_STATUS;
     const uint64_t release = arm();
     step_to(tb, release + gap);
-    tb.axil.start_read(ALY_REG_INPUT_CREDIT);
+    tb.axil.start_read(address);
     finish_accesses(tb);
-    const uint32_t credit = tb.axil.read_data();
-    const uint64_t accepted = tb.axil.read_accept_cycle();
+    const uint32_t value = tb.axil.read_data();
+    const uint64_t state = read_state_cycle(tb);
     settle();
-    const int64_t offset = (int64_t)accepted - (int64_t)record_cycle;
-    tb.check(credit == loaded || credit == 0,
-             format("INPUT_CREDIT reads %u during the abort, loaded %u", credit, loaded));
-    clear.add(offset, credit == 0);
+    const int64_t offset = (int64_t)state - (int64_t)record_cycle;
+    if (which == 0) {
+      tb.check(value == loaded || value == 0,
+               format("INPUT_CREDIT reads %u during the abort, loaded %u", value, loaded));
+      clear.add(offset, value == 0);
+    } else if (which == 1) {
+      aborting.add(offset, !(value & ALY_STATUS_ABORTING));
+    } else {
+      done.add(offset, value & ALY_IRQ_ABORT_DONE);
+    }
     tidy();
   }
-  // the clear acts on the edge that ends cycle B + latency
-  const int64_t latency = clear.edge(tb, "credit clear after the record B response") - 1;
-  tb.note(format("the abort clears the credit on the edge that ends the cycle %lld after the "
-                 "record's B response",
+  // first cycles, from the record's B response, whose state shows each
+  const int64_t clear_edge = clear.edge(tb, "credit clear after the record B response");
+  const int64_t aborting_edge = aborting.edge(tb, "ABORTING clear after the record B response");
+  const int64_t done_edge = done.edge(tb, "ABORT_DONE after the record B response");
+  tb.note(format("first cycles with the credit cleared, ABORTING clear and ABORT_DONE set: "
+                 "%lld, %lld and %lld cycles after the record's B response",
+                 (long long)clear_edge, (long long)aborting_edge, (long long)done_edge));
+  tb.check(clear_edge == aborting_edge && clear_edge == done_edge,
+           format("the credit is cleared %lld cycles after the record's B response, ABORTING "
+                  "clears after %lld and ABORT_DONE is set after %lld: they must change on the "
+                  "edge that completes the abort",
+                  (long long)clear_edge, (long long)aborting_edge, (long long)done_edge));
+  const int64_t latency = clear_edge - 1;
+  tb.note(format("the abort completes on the edge that ends the cycle %lld after the record's "
+                 "B response",
                  (long long)latency));
+  tb.check(write_edge == 0,
+           format("a credit write shows %lld cycles from its BVALID, where the register map puts "
+                  "it on the edge on which BVALID rises",
+                  (long long)write_edge));
 
-  // credit writes swept around that cycle
+  // credit writes swept around that cycle, each presented so that its
+  // BVALID rises a shift away from the completion
   int met = 0, before = 0, after = 0;
+  int64_t write_delay = 2;  // from presenting a write to its BVALID, refined below
   for (int round = 0; round < 36; ++round) {
-    const int64_t shift = (int64_t)tb.uniform(0, 6) - 3;
+    const int64_t shift = (int64_t)tb.uniform(0, 4) - 2;
     const uint32_t written = (uint32_t)tb.uniform(1, 5000);
     const uint64_t release = arm();
-    step_to(tb, (uint64_t)std::max<int64_t>((int64_t)tb.cycle, (int64_t)release + latency + shift));
+    const int64_t start = (int64_t)release + clear_edge - write_edge - write_delay + shift;
+    step_to(tb, (uint64_t)std::max<int64_t>((int64_t)tb.cycle, start));
+    const uint64_t presented = tb.cycle;
     tb.axil.start_write(ALY_REG_INPUT_CREDIT, written);
     finish_accesses(tb);
-    const uint64_t taken = write_taken(tb);
+    // the first cycle with the write in effect, measured above
+    const uint64_t effect = tb.axil.write_resp_cycle() + write_edge;
+    write_delay = (int64_t)(tb.axil.write_resp_cycle() - presented);
     settle();
-    const int64_t skew = (int64_t)taken - (int64_t)record_cycle - latency;
+    const int64_t skew = (int64_t)effect - (int64_t)record_cycle - clear_edge;
     const uint32_t credit = tb.axil.rd(ALY_REG_INPUT_CREDIT);
     const uint32_t expected = skew < 0 ? 0 : written;
     tb.check(credit == expected,
-             format("INPUT_CREDIT write of %u taken %lld cycles from the cycle the abort "
-                    "completed, with %u credit loaded: INPUT_CREDIT %u, expected %u",
-                    written, (long long)skew, loaded, credit, expected));
+             format("INPUT_CREDIT write of %u in effect %lld cycles from the edge that completed "
+                    "the abort (AW on cycle %llu, W on %llu, in effect from %llu, record B "
+                    "response on %llu), with %u credit loaded: INPUT_CREDIT %u, expected %u",
+                    written, (long long)skew, (unsigned long long)tb.axil.write_accept_cycle(),
+                    (unsigned long long)tb.axil.write_data_cycle(), (unsigned long long)effect,
+                    (unsigned long long)record_cycle, loaded, credit, expected));
     if (skew == 0) ++met;
     (skew < 0 ? before : after) += skew != 0;
     tidy();
@@ -431,10 +515,13 @@ void test_rule_abort_credit(Tb& tb) {
 }
 
 // A COMP_RD write that frees the 64th completion slot cannot start the job
-// it unblocks in its own cycle. A read one cycle after the write must still
-// show the old JOB_SEQ, and the start must follow the COMP_RD write no
-// sooner than it follows an ENABLE write, the reference whose start check
-// sees the new value from the next cycle.
+// it unblocks in its own cycle. Offsets count the cycle whose state a
+// JOB_SEQ read returns from the first cycle with the write's BVALID high,
+// the first with the write in effect. A start checked there with the new
+// COMP_RD shows from the next cycle, so JOB_SEQ must still be old at offset
+// 0. The start must also follow the COMP_RD write no sooner than it follows
+// an ENABLE write, the reference whose start check sees the new value from
+// the same cycle.
 void test_rule_comp_rd_start(Tb& tb) {
   tb.reset((int)tb.uniform(1, 30));
   randomize_memory_timing(tb, 0);
@@ -476,25 +563,25 @@ void test_rule_comp_rd_start(Tb& tb) {
     uint32_t seen = 0;
     int64_t offset = 0;
     if (comp_rd_last) {
-      offset = write_then_read(tb, ALY_REG_COMP_RD, driver.comp_rd, round.second,
-                               ALY_REG_JOB_SEQ, &seen);
+      write_then_read(tb, ALY_REG_COMP_RD, driver.comp_rd, round.second, ALY_REG_JOB_SEQ, &seen);
+      offset = (int64_t)read_state_cycle(tb) - (int64_t)tb.axil.write_resp_cycle();
     } else {
       tb.axil.wr(ALY_REG_CTRL, 0);
       tb.axil.wr(ALY_REG_COMP_RD, driver.comp_rd);
       tb.step(40);
       tb.check(tb.axil.rd(ALY_REG_JOB_SEQ) == seq,
                format("job seq %u started with ENABLE clear", seq));
-      offset = write_then_read(tb, ALY_REG_CTRL, ALY_CTRL_ENABLE, round.second, ALY_REG_JOB_SEQ,
-                               &seen);
+      write_then_read(tb, ALY_REG_CTRL, ALY_CTRL_ENABLE, round.second, ALY_REG_JOB_SEQ, &seen);
+      offset = (int64_t)read_state_cycle(tb) - (int64_t)tb.axil.write_resp_cycle();
     }
     tb.check(seen == seq || seen == seq + 1,
              format("JOB_SEQ %u after the write, expected %u or %u", seen, seq, seq + 1));
     const bool started = seen == seq + 1;
     if (comp_rd_last) {
-      tb.check(!started || offset >= 2,
-               format("JOB_SEQ read %lld cycles after the COMP_RD write that freed a slot shows "
-                      "the job started: the start check used the new COMP_RD in the cycle of "
-                      "the write",
+      tb.check(!started || offset >= 1,
+               format("JOB_SEQ shows the job started %lld cycles after the COMP_RD write that "
+                      "freed a slot took effect: the start check used the new COMP_RD in the "
+                      "cycle of the write",
                       (long long)offset));
       by_comp_rd.add(offset, started);
       ++comp_rd_offsets[offset];
@@ -506,9 +593,10 @@ void test_rule_comp_rd_start(Tb& tb) {
   const int64_t enable_edge = by_enable.edge(tb, "JOB_SEQ after the ENABLE write");
   const int64_t comp_rd_edge = by_comp_rd.edge(tb, "JOB_SEQ after the COMP_RD write");
   const int tested = comp_rd_offsets[enable_edge - 1];
-  tb.note(format("first read with the job started %lld cycles after the ENABLE write and %lld "
-                 "after the COMP_RD write; %d COMP_RD rounds read at offset %lld, where a start "
-                 "checked with the new COMP_RD in the cycle of the write would show",
+  tb.note(format("first read with the job started %lld cycles after the ENABLE write took "
+                 "effect and %lld after the COMP_RD write; %d COMP_RD rounds read at offset "
+                 "%lld, where a start checked with the new COMP_RD in the cycle of the write "
+                 "would show",
                  (long long)enable_edge, (long long)comp_rd_edge, tested,
                  (long long)(enable_edge - 1)));
   tb.check(comp_rd_edge >= enable_edge,
@@ -567,28 +655,86 @@ void test_rule_ring_overwrite(Tb& tb) {
   }
   tb.note(format("%d jobs followed ring words rewritten before ENABLE", driver.checked));
 
-  // Two jobs queued and ENABLE written, then the second job's words at a
-  // swept gap. At most one job starts every 8 cycles, so the second copy
-  // comes well after the ENABLE write.
+  // Three jobs queued, then ENABLE and the third job's words 0 and 1 written
+  // at a swept gap while RING_HEAD is read without pause. A word in effect
+  // by the cycle the head reaches the third entry is in RAM before that
+  // entry can be copied, so the job must use it. A word taking effect after
+  // the head has passed the entry comes after the copy, so the job must not.
   int outcomes[2][2] = {{0, 0}, {0, 0}};  // by word, old or new
-  int mixed = 0;
-  for (int round = 0; round < 24; ++round) {
-    const int gap = round % 12;
-    std::vector<Job> pair{small_job(), small_job()};
-    const auto old_desc = pair[1].desc;
-    const uint16_t new_tag = (uint16_t)(pair[1].spec.tag ^ 0xA5A5);
+  int mixed = 0, must_new = 0, must_old = 0;
+  for (int round = 0; round < 32; ++round) {
+    const int gap = round * 5 / 4;
+    std::vector<Job> three{small_job(), small_job(), small_job()};
+    const auto old_desc = three[2].desc;
+    const uint16_t new_tag = (uint16_t)(three[2].spec.tag ^ 0xA5A5);
     const auto new_desc = rewrite(old_desc, 0x02, new_tag);
-    driver.submit(pair);
+    driver.submit(three);
     const Job queued = driver.pending.back();
-    driver.pending.pop_back();
+    const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD) & 127;
+    tb.check(((head + 2) & 63) == queued.slot,
+             format("entry %u is not the third from head %u", queued.slot, head));
     const int first = (int)tb.uniform(0, 1);
-    tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
-    tb.step(gap);
-    for (int w : {first, 1 - first}) tb.axil.wr(ALY_RING_WORD(queued.slot, w), new_desc[w]);
+
+    // ENABLE, then both words, with RING_HEAD read alongside
+    struct Planned {
+      uint32_t address, data;
+      uint64_t not_before, effect;
+    };
+    Planned writes[3] = {{ALY_REG_CTRL, ALY_CTRL_ENABLE, 0, 0},
+                         {ALY_RING_WORD(queued.slot, first), new_desc[first], 0, 0},
+                         {ALY_RING_WORD(queued.slot, 1 - first), new_desc[1 - first], 0, 0}};
+    std::vector<std::pair<uint64_t, uint32_t>> heads;  // read accept cycle, RING_HEAD
+    size_t next = 0;
+    bool writing = false, reading = false;
+    const uint64_t limit = tb.cycle + 3000;
+    finish_accesses(tb);
+    for (;;) {
+      if (reading && !tb.axil.read_busy()) {
+        heads.emplace_back(tb.axil.read_accept_cycle(), tb.axil.read_data() & 127);
+        reading = false;
+      }
+      if (writing && !tb.axil.write_busy()) {
+        tb.check(tb.axil.write_resp() == AxilMaster::RESP_OKAY,
+                 format("write of 0x%03x not answered OKAY", writes[next - 1].address));
+        writes[next - 1].effect = tb.axil.write_resp_cycle();
+        if (next == 1) writes[1].not_before = writes[0].effect + gap;
+        writing = false;
+      }
+      const bool passed = !heads.empty() && heads.back().second == ((head + 3) & 127);
+      if (next == 3 && !writing && !reading && passed && tb.cycle > writes[2].effect + 4) break;
+      if (!reading) {
+        tb.axil.start_read(ALY_REG_RING_HEAD);
+        reading = true;
+      }
+      if (!writing && next < 3 && tb.cycle >= writes[next].not_before) {
+        tb.axil.start_write(writes[next].address, writes[next].data);
+        writing = true;
+        ++next;
+      }
+      if (tb.cycle > limit) tb.fail("the third job did not start after ENABLE");
+      tb.step();
+    }
+
+    // the cycles in which the head reached and left the third entry,
+    // bracketed by the reads
+    uint64_t last_ahead = writes[0].effect - 1, reached = UINT64_MAX;
+    uint64_t last_at = 0, left = UINT64_MAX;
+    uint32_t previous = head;
+    for (const auto& read : heads) {
+      const uint32_t advanced = (read.second - head) & 127;
+      tb.check(advanced <= 3 && advanced >= ((previous - head) & 127),
+               format("RING_HEAD read %u on cycle %llu, from %u with three jobs queued",
+                      read.second, (unsigned long long)read.first, head));
+      previous = read.second;
+      if (advanced <= 1) last_ahead = std::max(last_ahead, read.first);
+      if (advanced >= 2) reached = std::min(reached, read.first);
+      if (advanced <= 2) last_at = std::max(last_at, read.first);
+      if (advanced == 3) left = std::min(left, read.first);
+    }
 
     // the record and streams against every mix of the two words
     wait_comp_wr(tb, queued.seq + 1, 400000);
-    tb.check(driver.service(1) == 1, "record of the first job missing");
+    tb.check(driver.service(2) == 2, "records of the first two jobs missing");
     uint32_t record[8];
     const uint32_t at = driver.comp_base + 32 * (queued.seq & 63);
     for (int w = 0; w < 8; ++w) record[w] = tb.mem.word(at + 4 * w);
@@ -622,25 +768,64 @@ void test_rule_ring_overwrite(Tb& tb) {
              format("job seq %u with ring words 0 and 1 rewritten %d cycles after ENABLE: %d "
                     "mixes of the old and new words match its record (0x%08x) and LLRs",
                     queued.seq, gap, matches, record[0]));
-    if (word0_known) ++outcomes[0][word0];
-    ++outcomes[1][word1];
+
+    // each word against the head
+    const int used[2] = {word0, word1};
+    for (int w = 0; w < 2; ++w) {
+      if (w == 0 && !word0_known) continue;
+      const uint64_t effect = writes[w == first ? 1 : 2].effect;
+      const bool before_copy = effect <= last_ahead + 1;
+      const bool after_copy = left != UINT64_MAX && effect > left;
+      tb.check(!before_copy || used[w] == 1,
+               format("job seq %u used the old ring word %d, whose write took effect on cycle "
+                      "%llu, while RING_HEAD still pointed at the job ahead of it (read on cycle "
+                      "%llu)",
+                      queued.seq, w, (unsigned long long)effect,
+                      (unsigned long long)last_ahead));
+      tb.check(!after_copy || used[w] == 0,
+               format("job seq %u used the new ring word %d, whose write took effect on cycle "
+                      "%llu, after RING_HEAD had passed its entry (read on cycle %llu)",
+                      queued.seq, w, (unsigned long long)effect, (unsigned long long)left));
+      must_new += before_copy;
+      must_old += after_copy;
+      ++outcomes[w][used[w]];
+    }
     mixed += word0_known && word0 != word1;
+    if (round < 4 || tb.options.verbose)
+      tb.note(format("gap %d: ENABLE in effect on cycle %llu, head at entry %u between cycles "
+                     "%llu and %llu and past it between %llu and %llu, words %d and %d in effect "
+                     "on cycles %llu and %llu, used %s and %s",
+                     gap, (unsigned long long)writes[0].effect, queued.slot,
+                     (unsigned long long)last_ahead, (unsigned long long)reached,
+                     (unsigned long long)last_at, (unsigned long long)left, first, 1 - first,
+                     (unsigned long long)writes[1].effect, (unsigned long long)writes[2].effect,
+                     !word0_known ? "unknown" : word0 ? "new" : "old", word1 ? "new" : "old"));
+
+    // take the job off the driver's queue, its record is checked here
+    driver.pending.pop_front();
+    tb.mem.fill(at, 32, 0xEE);
+    ++driver.checked;
     driver.comp_rd = (driver.comp_rd + 1) & 127;
     tb.axil.wr(ALY_REG_COMP_RD, driver.comp_rd);
     tb.axil.wr(ALY_REG_IRQ_STATUS, ALY_IRQ_DONE | ALY_IRQ_ERROR);
     tb.axil.wr(ALY_REG_CTRL, 0);
   }
   tb.note(format("words rewritten after ENABLE: word 0 old %d new %d, word 1 old %d new %d, "
-                 "%d copies mixed",
-                 outcomes[0][0], outcomes[0][1], outcomes[1][0], outcomes[1][1], mixed));
-  tb.check(outcomes[0][0] + outcomes[1][0] > 0 && outcomes[0][1] + outcomes[1][1] > 0,
-           "the rewrites never straddled the copy: every word was old, or every word new");
+                 "%d copies mixed, %d words in effect before the head reached their entry and "
+                 "%d after it had passed",
+                 outcomes[0][0], outcomes[0][1], outcomes[1][0], outcomes[1][1], mixed,
+                 must_new, must_old));
+  tb.check(must_new > 0 && must_old > 0,
+           "the sweep never placed a word both before the copy and after it");
   report(tb, driver);
 }
 
-// With both staging buffers empty at the start of a job, the first channel
-// burst must be issued before any RE burst presented once the header has
-// had time to arrive
+// With both staging buffers empty, the first channel burst of a symbol must
+// be issued before any RE burst presented once the header has had time to
+// arrive. Both buffers are empty at the start of a job, and at the start of
+// every later symbol of a paced job whose earlier symbols have written all
+// their LLRs, because the next symbol's header, channel block and records
+// all wait for its credit. That credit is then given in one write.
 void test_rule_channel_priority(Tb& tb) {
   tb.reset((int)tb.uniform(1, 30));
   randomize_memory_timing(tb, 0);
@@ -675,33 +860,20 @@ void test_rule_channel_priority(Tb& tb) {
   tb.mem.read_beat_hooks.push_back([arrivals](uint32_t beat, uint64_t cycle) {
     arrivals->emplace(beat, cycle);
   });
+  auto restart = [&] {
+    presented->clear();
+    accepted->clear();
+    arrivals->clear();
+  };
 
   // A channel request can need the header's data. Allow it this many
   // cycles from the header beat before an RE burst counts against it.
   const uint64_t slack = 16;
-  int contended = 0;
-  for (int round = 0; round < 6; ++round) {
-    RandomJobOptions options;
-    JobSpec spec = random_spec(tb, options);
-    spec.dfts = false;
-    spec.paced = false;
-    spec.linear = false;
-    spec.two_cw = false;
-    spec.channel_reuse = false;
-    spec.layers = tb.build.layers;
-    spec.kbest = ALY_KBEST_4;
-    spec.gran = ALY_GRAN_12;
-    spec.prb = tb.build.antennas == 8 ? 20 : 40;
-    spec.symbols = 1;
-    Job job = make_job(tb, allocator, spec, 0);
-    presented->clear();
-    accepted->clear();
-    arrivals->clear();
-    driver.submit(job);
-    driver.run_until_idle(2000000);
-
-    const uint32_t header = job.desc[ALY_DESC_RE_BASE];
-    const uint32_t channel = job.desc[ALY_DESC_CH_BASE];
+  int contended = 0, symbols_checked = 0;
+  auto check_symbol = [&](const Job& job, int symbol, const std::string& label) {
+    const JobSpec& spec = job.spec;
+    const uint32_t header = job.desc[ALY_DESC_RE_BASE] + symbol * job.desc[ALY_DESC_RE_STRIDE];
+    const uint32_t channel = job.desc[ALY_DESC_CH_BASE] + symbol * job.desc[ALY_DESC_CH_STRIDE];
     const uint32_t channel_bytes = subcarriers(spec) / gran_size(spec.gran) * spec.layers *
                                    tb.build.record_bytes();
     auto is_re = [&](uint32_t address) {
@@ -710,7 +882,7 @@ void test_rule_channel_priority(Tb& tb) {
     auto is_channel = [&](uint32_t address) {
       return address >= channel && address - channel < channel_bytes;
     };
-    tb.check(arrivals->count(header) != 0, "header beat not read");
+    tb.check(arrivals->count(header) != 0, label + ": header beat not read");
     const uint64_t header_cycle = arrivals->at(header);
     size_t first_channel = presented->size();
     for (size_t i = 0; i < presented->size(); ++i)
@@ -718,7 +890,7 @@ void test_rule_channel_priority(Tb& tb) {
         first_channel = i;
         break;
       }
-    tb.check(first_channel < presented->size(), "no channel burst seen");
+    tb.check(first_channel < presented->size(), label + ": no channel burst seen");
     const uint64_t channel_cycle = (*presented)[first_channel].cycle;
     int re_before = 0, re_after = 0, waiting = 0;
     std::string order;
@@ -742,22 +914,70 @@ void test_rule_channel_priority(Tb& tb) {
       }
       ++re_before;
       tb.check(ar.cycle < header_cycle + slack,
-               format("RE burst at 0x%08x presented on cycle %llu, %llu cycles after the header "
-                      "beat, ahead of the first channel burst (cycle %llu)",
-                      ar.address, (unsigned long long)ar.cycle,
+               format("%s: RE burst at 0x%08x presented on cycle %llu, %llu cycles after the "
+                      "header beat, ahead of the first channel burst (cycle %llu)",
+                      label.c_str(), ar.address, (unsigned long long)ar.cycle,
                       (unsigned long long)(ar.cycle - header_cycle),
                       (unsigned long long)channel_cycle));
     }
     if (waiting > 0) ++contended;
-    tb.note(format("job %d: header beat on cycle %llu, first channel burst presented on %llu, "
+    ++symbols_checked;
+    tb.note(format("%s: header beat on cycle %llu, first channel burst presented on %llu, "
                    "%d RE bursts before it and %d after, %d of them right behind a channel "
                    "burst, AR order %s (cycles from a channel burst taken to the next RE)",
-                   round, (unsigned long long)header_cycle, (unsigned long long)channel_cycle,
-                   re_before, re_after, waiting, order.c_str()));
+                   label.c_str(), (unsigned long long)header_cycle,
+                   (unsigned long long)channel_cycle, re_before, re_after, waiting,
+                   order.c_str()));
+  };
+  auto priority_spec = [&](int symbols) {
+    RandomJobOptions options;
+    JobSpec spec = random_spec(tb, options);
+    spec.dfts = false;
+    spec.paced = false;
+    spec.linear = false;
+    spec.two_cw = false;
+    spec.channel_reuse = false;
+    spec.layers = tb.build.layers;
+    spec.kbest = ALY_KBEST_4;
+    spec.gran = ALY_GRAN_12;
+    spec.prb = tb.build.antennas == 8 ? 20 : 40;
+    spec.symbols = symbols;
+    return spec;
+  };
+
+  // unpaced jobs, each from its start
+  for (int round = 0; round < 6; ++round) {
+    Job job = make_job(tb, allocator, priority_spec(1), 0);
+    restart();
+    driver.submit(job);
+    driver.run_until_idle(2000000);
+    check_symbol(job, 0, format("job %d", round));
   }
-  tb.note(format("%d of 6 jobs had an RE burst presented within 3 cycles of a channel burst "
+
+  // paced jobs, every symbol credited once the one before is written
+  for (int round = 0; round < 2; ++round) {
+    JobSpec spec = priority_spec(3);
+    spec.paced = true;
+    Job job = make_job(tb, allocator, spec, 0);
+    for (const auto& record : job.paced_records) tb.mem.write_bytes(record.first, record.second);
+    driver.submit(job);
+    const uint32_t per_symbol = llr_stream_bytes(spec, 0) / spec.symbols;
+    const uint32_t base = job.desc[ALY_DESC_LLR_BASE0];
+    for (int symbol = 0; symbol < spec.symbols; ++symbol) {
+      tb.step(200);
+      restart();
+      tb.axil.wr(ALY_REG_INPUT_CREDIT, (uint32_t)subcarriers(spec));
+      const uint32_t end = per_symbol * (symbol + 1);
+      tb.check(tb.wait_for([&] { return tb.mem.write_count(base + end - 1) == 1; }, 2000000),
+               format("paced job seq %u did not write symbol %d", job.seq, symbol));
+      check_symbol(job, symbol, format("paced job %d symbol %d", round, symbol));
+    }
+    driver.run_until_idle(2000000);
+  }
+
+  tb.note(format("%d of %d symbols had an RE burst presented within 3 cycles of a channel burst "
                  "being taken, %llu or more cycles after the header arrived",
-                 contended, (unsigned long long)slack));
+                 contended, symbols_checked, (unsigned long long)slack));
   tb.check(contended > 0, "RE reads never waited behind a channel read");
   report(tb, driver);
 }
@@ -1608,6 +1828,53 @@ void test_rule_re_read_order(Tb& tb) {
                  counts->re_behind, counts->ahead, counts->ahead_holding,
                  counts->side_reordered));
   report(tb, driver);
+}
+
+// Every register write takes effect on the edge on which its BVALID rises.
+// A read whose RVALID rises on that edge must return the old value, and one
+// whose RVALID rises on the next edge the new value, because RDATA comes
+// from a flop. Five read-write registers are swept, INPUT_CREDIT from zero
+// after an idle abort.
+void test_rule_write_effect(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  tb.axil.idle_max = 0;
+  struct Swept {
+    const char* name;
+    uint32_t address, mask;
+  };
+  const Swept registers[] = {{"NOISE_FLOOR", ALY_REG_NOISE_FLOOR, 0x00FFFFFFu},
+                             {"LLR_CLIP", ALY_REG_LLR_CLIP, 0x7Fu},
+                             {"PM_IDLE", ALY_REG_PM_IDLE, 0xFFFFu},
+                             {"COMP_BASE", ALY_REG_COMP_BASE, 0xFFFFFFE0u}};
+  std::string table;
+  bool all_zero = true;
+  for (const Swept& reg : registers) {
+    const int64_t edge = write_effect(
+        tb, reg.address,
+        [&](uint32_t* data) {
+          const uint32_t current = tb.axil.rd(reg.address);
+          do *data = (uint32_t)tb.rng() & reg.mask;
+          while (*data == current);
+          return *data;
+        },
+        reg.name);
+    table += format(" %s %lld", reg.name, (long long)edge);
+    all_zero &= edge == 0;
+  }
+  const int64_t credit_edge = write_effect(
+      tb, ALY_REG_INPUT_CREDIT,
+      [&](uint32_t* data) {
+        idle_abort(tb);
+        *data = (uint32_t)tb.uniform(1, 0xFFFFF);
+        return *data;
+      },
+      "INPUT_CREDIT");
+  table += format(" INPUT_CREDIT %lld", (long long)credit_edge);
+  all_zero &= credit_edge == 0;
+  tb.note("first cycle with the write in effect, counted from the first cycle with BVALID "
+          "high:" + table);
+  tb.check(all_zero, "a register write took effect on another edge than the one on which its "
+                     "BVALID rose (offsets above, 0 expected)");
 }
 
 }  // namespace tb

@@ -120,6 +120,7 @@ void test_rule_abort_outcome(Tb& tb);
 void test_rule_invalid_no_reads(Tb& tb);
 void test_rule_ring_tail_wrap(Tb& tb);
 void test_rule_quiesce_waits(Tb& tb);
+void test_rule_write_effect(Tb& tb);
 
 }  // namespace tb
 
