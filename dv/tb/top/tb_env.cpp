@@ -430,8 +430,13 @@ void AxiMemory::check_freed(const char* what, uint32_t beat, uint64_t cycle) {
   ++tb_.checks;
   const FreedInputs::Owner* owner = freed.find(beat);
   if (!owner || input_owner->in_flight(beat)) return;
+
+  // Report the first read of each job's released input and let the run go
+  // on, so that its other checks still run. The run fails at its end.
+  ++freed_reads_failed;
+  if (!freed_reported_.insert(owner->record_cycle).second) return;
   static const char* statuses[] = {"OK", "INVALID", "READ_ERROR", "WRITE_ERROR", "ABORTED"};
-  tb_.fail(format("%s of 0x%08x on cycle %llu reads the %s of symbol %d of job seq %u, whose "
+  tb_.defer(format("%s of 0x%08x on cycle %llu reads the %s of symbol %d of job seq %u, whose "
                   "%s record was written on cycle %llu and released that input",
                   what, beat, (unsigned long long)cycle, owner->kind, owner->symbol, owner->seq,
                   owner->status < 5 ? statuses[owner->status] : "unknown-status",

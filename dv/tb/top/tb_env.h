@@ -9,6 +9,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <stdexcept>
 #include <string>
 #include <unordered_map>
@@ -181,7 +182,7 @@ class AxiMemory {
   // freed-buffer check, fed by the driver
   InputOwner* input_owner = nullptr;
   FreedInputs freed;
-  uint64_t freed_reads_checked = 0;
+  uint64_t freed_reads_checked = 0, freed_reads_failed = 0;
 
   // statistics
   uint64_t read_beats = 0, write_beats = 0, bresp_count = 0;
@@ -228,6 +229,7 @@ class AxiMemory {
   Tb& tb_;
   std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;
   std::vector<Region> regions_;
+  std::set<uint64_t> freed_reported_;  // record cycles of the jobs reported
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> aw_queue_;
   std::deque<Resp> b_queue_;

@@ -164,8 +164,10 @@ int main(int argc, char** argv) {
     cycles = bench.cycle;
     checks = bench.checks;
     if (bench.mem.freed_reads_checked)
-      printf("  freed-buffer check: %llu read beats checked, %zu released input ranges\n",
-             (unsigned long long)bench.mem.freed_reads_checked, bench.mem.freed.ranges());
+      printf("  freed-buffer check: %llu read beats checked, %llu of them of released input, "
+             "%zu released input ranges\n",
+             (unsigned long long)bench.mem.freed_reads_checked,
+             (unsigned long long)bench.mem.freed_reads_failed, bench.mem.freed.ranges());
 
     // Keep the coverage of a passing run only. It is written while the
     // model exists, because the counters live in it.
