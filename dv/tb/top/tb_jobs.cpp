@@ -331,7 +331,8 @@ Job make_job(Tb& tb, Allocator& allocator, const JobSpec& spec,
 
 // ---------------------------------------------------------------- driver
 
-Driver::Driver(Tb& tb, uint32_t base) : comp_base(base), tb_(tb) {
+Driver::Driver(Tb& tb, uint32_t base)
+    : comp_base(base), tb_(tb), previous_owner_(tb.mem.input_owner) {
   tb.mem.write_resp_hooks.push_back(
       [this](uint32_t address, int beats, int resp, uint64_t cycle) {
         (void)beats;
@@ -343,8 +344,9 @@ Driver::Driver(Tb& tb, uint32_t base) : comp_base(base), tb_(tb) {
   tb.mem.input_owner = this;
 }
 
+// A driver made inside the scope of another hands the check back to it.
 Driver::~Driver() {
-  if (tb_.mem.input_owner == this) tb_.mem.input_owner = nullptr;
+  if (tb_.mem.input_owner == this) tb_.mem.input_owner = previous_owner_;
 }
 
 void Driver::beat_written(uint32_t beat, uint32_t strobe, uint64_t cycle) {

@@ -133,6 +133,7 @@ class Driver : public InputOwner {
 
  private:
   Tb& tb_;
+  InputOwner* previous_owner_;
 };
 
 // RE records written at air time, with credit given as they arrive
