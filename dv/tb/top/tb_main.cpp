@@ -98,6 +98,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"rule_invalid_no_reads", tb::test_rule_invalid_no_reads},
       {"rule_ring_tail_wrap", tb::test_rule_ring_tail_wrap},
       {"rule_quiesce_waits", tb::test_rule_quiesce_waits},
+      {"rule_write_effect", tb::test_rule_write_effect},
   };
   return table;
 }
@@ -162,6 +163,11 @@ int main(int argc, char** argv) {
     }
     cycles = bench.cycle;
     checks = bench.checks;
+    if (bench.mem.freed_reads_checked)
+      printf("  freed-buffer check: %llu read beats checked, %llu of them of released input, "
+             "%zu released input ranges\n",
+             (unsigned long long)bench.mem.freed_reads_checked,
+             (unsigned long long)bench.mem.freed_reads_failed, bench.mem.freed.ranges());
 
     // Keep the coverage of a passing run only. It is written while the
     // model exists, because the counters live in it.
