@@ -81,7 +81,11 @@ It fails a run on any of the following:
   write response is outstanding;
 * a strobe outside the LLR streams and the completion ring, or an LLR byte
   strobed twice;
-* an RE beat of a paced job read before all its records have credit.
+* an RE beat of a paced job read before all its records have credit;
+* a read, at its AR or any R beat, of a job's header, RE or channel bytes
+  in a cycle after the W beat of that job's completion record, unless a job
+  still in flight names the same bytes. The first such read of each job is
+  printed, and the run goes on and fails at its end.
 
 The job generator draws every descriptor field within the build's limits,
 random Gaussian channels and noise at 0 to 20 dB SNR, and one job in ten
@@ -437,7 +441,7 @@ seeds that the regression runs. The review column names the finding of
    "``perf_target2_dfts``", "target 2 for DFT-spread, and both slots against the model", "R2, R4, R9"
    "``perf_target1_k16_auto``", "target 1 at K = 16 with the load-driven engine count", "R1, R14"
    "``perf_target4``", "target 4 at one-third load, and the four slots against the model", "R6"
-   "``rule_first_handshake``, ``rule_pm_idle_zero``, ``rule_load_high_edges``, ``rule_abort_credit``, ``rule_comp_rd_start``, ``rule_ring_overwrite``, ``rule_channel_priority``, ``rule_irq_set_wins``, ``rule_outputs_registered``, ``rule_test_en``, ``rule_re_read_order``", "interface rules that hold in one exact cycle or at the ports only, described under `Interface rule tests`_", ""
+   "``rule_first_handshake``, ``rule_pm_idle_zero``, ``rule_load_high_edges``, ``rule_abort_credit``, ``rule_comp_rd_start``, ``rule_write_effect``, ``rule_ring_overwrite``, ``rule_channel_priority``, ``rule_irq_set_wins``, ``rule_outputs_registered``, ``rule_test_en``, ``rule_re_read_order``", "interface rules that hold in one exact cycle or at the ports only, described under `Interface rule tests`_", ""
 
 Power management tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -495,6 +499,7 @@ rule that shows only at the ports, and count the meetings they placed.
    "``rule_load_high_edges``", "LOAD_HIGH follows an INPUT_CREDIT change on the 2nd edge and a job start on the 7th edge after RING_HEAD advances", "With LOW and HIGH at 1, a credit of 65 records (a load of 260) or a started K-best job of 768 engine cycles sets LOAD_HIGH. INPUT_CREDIT and PM_STATUS are read at swept offsets from the credit write, and RING_HEAD and PM_STATUS at swept offsets from the ENABLE write that starts the job. The first read with LOAD_HIGH set must come exactly 2 cycles after the first read with the new credit, and 7 after the first read with RING_HEAD advanced."
    "``rule_abort_credit``", "an INPUT_CREDIT write in the cycle an abort completes sets the credit", "The abort waits for an INVALID job whose record B response is held. Reads of INPUT_CREDIT around the release give the cycle in which the abort clears the credit. Credit writes are then taken from 3 cycles before that cycle to 3 after it, with 1,000 to 9,000 records of credit loaded. A write before it must leave zero, a write in it or after it the written value."
    "``rule_comp_rd_start``", "a COMP_RD write in the cycle a job start is checked does not count for that check", "With 64 records unconsumed, a queued INVALID job waits for a slot. A COMP_RD write frees one with ENABLE set, or, as the reference, ENABLE is written after the slot is freed. JOB_SEQ is read 0 to 18 cycles after the write, twice per offset and kind. A read 0 or 1 cycle after the COMP_RD write must show the old JOB_SEQ, and the job must not start sooner after the COMP_RD write than after the ENABLE write. The meetings are the COMP_RD rounds read one cycle before the start that the ENABLE write gives."
+   "``rule_write_effect``", "a register write takes effect on the edge on which its BVALID rises", "Five read-write registers, INPUT_CREDIT among them from zero after an idle abort, are written and read at every offset around the write. A read whose RVALID rises on the edge of the write's BVALID must return the old value, and one whose RVALID rises on the next edge the new value, because RDATA comes from a flop."
    "``rule_ring_overwrite``", "a ring write to an entry between head and tail", "Words 0 and 1 (LLR_SCALE and TAG) of a queued entry are rewritten with ENABLE clear, and the job must follow the new words. Then two jobs are queued, ENABLE is written, and the second job's two words are rewritten 0 to 11 cycles later, while its copy waits behind the start spacing of 8 cycles. Its record and LLRs must match the model for one of the four mixes of old and new words, and both old and new words must be seen. Where both LLR_SCALE values give the same LLRs, word 0 is counted as unknown."
    "``rule_channel_priority``", "channel reads take priority over RE reads when both have staging space", "Six jobs of one symbol (20 PRB in the large build, 40 in the small one, 12 subcarriers per channel matrix) each start with both staging buffers empty, and the memory withholds ARREADY, and its other handshakes, on 85% of cycles. No RE burst may be presented ahead of the job's first channel burst once 16 cycles have passed since the header beat arrived. The 16 cycles allow for a channel request that waits for the header's data. A meeting is an RE burst presented within 3 cycles of a channel burst being taken, and at least 16 cycles after the header arrived."
    "``rule_irq_set_wins``", "a set in the cycle of a W1C wins, for ERROR and ABORT_DONE", "As in ``job_w1c_race``, the interrupt output gives the set latency from a record's B response and the clear latency from a W1C. The B response of an INVALID job's record (ERROR), or of the job that an abort waits for (ABORT_DONE), is then released from 2 cycles before the W1C to 2 after it, 40 times. The bit must end set where the set comes in the cycle of the W1C or later. For RING_ERROR and COMP_ERROR the test measures how close a W1C can follow the refused write and checks the outcome of each of 12 pairs."
@@ -584,6 +589,7 @@ outcome the testbench cannot observe is listed with the reason.
    "a paced symbol's header and channel block are read only once its first record has credit", "Input pacing", "``job_credit_race`` (at the read data), ``rule_re_read_order`` (at the AR)"
    "credit cleared when an abort completes", "Input pacing, Abort", "``job_abort``, ``pm_load``"
    "an INPUT_CREDIT write in the cycle an abort completes sets the credit", "Input pacing", "``rule_abort_credit``"
+   "a register write takes effect on the edge on which its BVALID rises", "Register map", "``rule_write_effect``"
    "a zero or tiny noise variance is replaced by NOISE_FLOOR", "Noise floor", "``job_corners``, ``job_random``"
    "W1C per bit, and a set in the cycle of a clear wins", "Completion and interrupts, Requests that meet", "``reg_irq``, ``job_w1c_race`` (DONE), ``rule_irq_set_wins`` (ERROR and ABORT_DONE, as a W1C cannot reach the cycle that sets RING_ERROR or COMP_ERROR)"
    "enabling a bit already set raises its interrupt", "Completion and interrupts", "``reg_irq``"
