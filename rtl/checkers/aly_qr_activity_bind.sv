@@ -55,7 +55,7 @@ bind aly_qr_front aly_activity_counter #(
       32'(SPACE_W),
       32'(RESERVE_W),
       32'(aly_qr_pkg::BEAT_ROWS * $bits(aly_qr_pkg::work_cplx_t)),
-      32'($bits(aly_qr_pkg::qr_meta_t)),
+      32'($bits(group_tag_t)),
       32'(3),
       32'(1)
     }),
@@ -124,7 +124,7 @@ bind aly_qr_step aly_activity_counter #(
       32'(2),
       32'(1),
       32'(1),
-      32'($bits(aly_qr_pkg::qr_meta_t)),
+      32'(OUT_W),
       32'(ROW_PTR_W),
       32'(ROW_PTR_W),
       32'(1 + BEAT_W),

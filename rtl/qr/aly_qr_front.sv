@@ -59,7 +59,7 @@ module aly_qr_front
   group_tag_t read_tag;
 
   qr_beat_t next_beat;
-  qr_meta_t start_meta;
+  group_tag_t start_tag_q;
 
   // classify the column
   assign in_job = cfg_all_job[rd_qr_chan_item.hdr.ctx];
@@ -183,19 +183,20 @@ module aly_qr_front
     end
   end
 
-  // initial decomposition state
-  always_comb begin
-    start_meta = '0;
-    start_meta.hdr = read_tag.hdr;
-    start_meta.layers = read_tag.layers;
-    for (int slot = 0; slot < LAYERS_MAX; slot++) begin
-      start_meta.slot_layer[slot] = layer_t'(slot);
+  // Only the tag is registered. The slots start in layer order, and every
+  // result field starts at zero.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      start_tag_q <= read_tag;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start) begin
-      front_step_meta <= start_meta;
+  always_comb begin
+    front_step_meta = '0;
+    front_step_meta.hdr = start_tag_q.hdr;
+    front_step_meta.layers = start_tag_q.layers;
+    for (int slot = 0; slot < LAYERS_MAX; slot++) begin
+      front_step_meta.slot_layer[slot] = layer_t'(slot);
     end
   end
 

@@ -35,8 +35,10 @@ module aly_qr_step
   // rows wait for the scalars; sized for one beat per cycle
   localparam int unsigned ROW_DEPTH = BEATS + 12;
   localparam int unsigned ROW_PTR_W = $clog2(ROW_DEPTH);
-  localparam int unsigned META_DEPTH = 4;
-  localparam int unsigned R_ROW = (STEP < LAYERS_MAX - 1) ? STEP : 0;
+
+  // An item waits BEATS + 10 cycles from its first beat to its replay, and
+  // starts are at least 6 cycles apart, so 3 entries suffice in both builds.
+  localparam int unsigned META_DEPTH = (BEATS + 9) / DECOMP_INTERVAL + 1;
 
   localparam int unsigned XPROD_W = RSQRT_IN_W + RSQRT_MANT_W;
   localparam int unsigned GPROD_W = GRAM_W + RSQRT_MANT_W;
@@ -426,49 +428,110 @@ module aly_qr_step
 
   // Per-item state
 
+  // The meta FIFO holds the tag, the layers of the working slots and the
+  // results of the earlier steps only. The results of this and later steps
+  // are zero until they are produced, so they are not stored.
+  typedef struct packed {
+    item_hdr_t hdr;
+    layer_count_t layers;
+  } meta_tag_t;
+
+  typedef struct packed {
+    logic [LAYER_W-1:0] perm;
+    tri_t r_diag;
+    inv_t r_diag_inv;
+  } meta_pos_t;
+
+  typedef tri_cplx_t [NUM_LAYERS-1:0] meta_row_t;
+
+  localparam int unsigned META_TAG_W = $bits(meta_tag_t);
+  localparam int unsigned META_RESULT_W = $bits(meta_pos_t) + $bits(meta_row_t);
+  localparam int unsigned EARLIER_W = STEP * META_RESULT_W;
+  localparam int unsigned HELD_W = META_TAG_W + WORKING * LAYER_W + EARLIER_W;
+  localparam int unsigned OUT_SLOTS = WORKING - 1;
+  localparam int unsigned NEW_ROW_W = (WORKING > 1) ? $bits(meta_row_t) : 0;
+  localparam int unsigned OUT_W = META_TAG_W + OUT_SLOTS * LAYER_W + $bits(
+      meta_pos_t
+  ) + NEW_ROW_W + EARLIER_W;
+
   logic meta_out_valid;
-  qr_meta_t meta_head;
-  qr_meta_t meta_next;
+  logic [HELD_W-1:0] held_in;
+  logic [HELD_W-1:0] held_head;
+  meta_tag_t head_tag;
+  logic [WORKING-1:0][LAYER_W-1:0] head_slot_layer;
+  meta_pos_t pos_next;
+  logic [OUT_W-1:0] held_next;
+  logic [OUT_W-1:0] out_held_q;
+  meta_tag_t out_tag;
+  logic [LAYERS_MAX-1:0][LAYER_W-1:0] out_slot_layer;
+  meta_pos_t [LAYERS_MAX-1:0] out_pos;
+  meta_row_t [LAYERS_MAX-2:0] out_row;
+
+  // pack the fields this step needs
+  assign held_in[HELD_W-1-:META_TAG_W] = {in_meta.hdr, in_meta.layers};
+  for (genvar slot = 0; slot < WORKING; slot++) begin : g_held_slot
+    assign held_in[EARLIER_W+slot*LAYER_W+:LAYER_W] = in_meta.slot_layer[slot];
+  end
+  for (genvar position = 0; position < STEP; position++) begin : g_held_position
+    assign held_in[position*META_RESULT_W+:META_RESULT_W] = {
+      in_meta.perm[position],
+      in_meta.r_diag[position],
+      in_meta.r_diag_inv[position],
+      in_meta.r_row[position][NUM_LAYERS-1:0]
+    };
+  end
 
   aly_fifo #(
-      .WIDTH($bits(qr_meta_t)),
+      .WIDTH(HELD_W),
       .DEPTH(META_DEPTH)
   ) u_meta_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid && in_first),
       .in_ready (),
-      .in_data  (in_meta),
+      .in_data  (held_in),
       .out_valid(meta_out_valid),
       .out_ready(p2_done_q),
-      .out_data (meta_head),
+      .out_data (held_head),
       .count    ()
   );
 
-  // record the pivot column and the row of R
+  assign head_tag = held_head[HELD_W-1-:META_TAG_W];
+  assign head_slot_layer = held_head[EARLIER_W+:WORKING*LAYER_W];
+
+  // record the pivot column
   always_comb begin
-    meta_next = meta_head;
+    pos_next = '0;
     if (p2_active_q) begin
       for (int slot = 0; slot < WORKING; slot++) begin
         if (pivot_p2 == SLOT_W'(slot)) begin
-          meta_next.perm[STEP] = meta_head.slot_layer[slot];
+          pos_next.perm = head_slot_layer[slot];
         end
       end
-      meta_next.r_diag[STEP] = diag_p2;
-      meta_next.r_diag_inv[STEP] = inv_p2;
-      for (int out_slot = 0; out_slot + 1 < WORKING; out_slot++) begin
-        for (int slot = 0; slot < WORKING; slot++) begin
-          if (slot == ((SLOT_W'(out_slot) < pivot_p2) ? out_slot : out_slot + 1)) begin
-            meta_next.slot_layer[out_slot] = meta_head.slot_layer[slot];
-            if (STEP < LAYERS_MAX - 1) begin
-              for (int layer = 0; layer < LAYERS_MAX; layer++) begin
-                if (meta_head.slot_layer[slot] == layer_t'(layer)) begin
-                  meta_next.r_row[R_ROW][layer].re = tri_t
-                      '(saturate(round_shift(wide_t'(proj_p2[out_slot].re), WORK_FRAC - TRI_FRAC),
-                                 TRI_W));
-                  meta_next.r_row[R_ROW][layer].im = tri_t
-                      '(saturate(round_shift(wide_t'(proj_p2[out_slot].im), WORK_FRAC - TRI_FRAC),
-                                 TRI_W));
+      pos_next.r_diag = diag_p2;
+      pos_next.r_diag_inv = inv_p2;
+    end
+  end
+
+  // close the gap in the slot layers and record the row of R
+  if (WORKING > 1) begin : g_next_row
+    logic [OUT_SLOTS-1:0][LAYER_W-1:0] slot_layer_next;
+    meta_row_t row_next;
+
+    always_comb begin
+      slot_layer_next = head_slot_layer[OUT_SLOTS-1:0];
+      row_next = '0;
+      if (p2_active_q) begin
+        for (int out_slot = 0; out_slot < OUT_SLOTS; out_slot++) begin
+          for (int slot = 0; slot < WORKING; slot++) begin
+            if (slot == ((SLOT_W'(out_slot) < pivot_p2) ? out_slot : out_slot + 1)) begin
+              slot_layer_next[out_slot] = head_slot_layer[slot];
+              for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+                if (head_slot_layer[slot] == layer_t'(layer)) begin
+                  row_next[layer].re = tri_t'(saturate(round_shift(wide_t'(proj_p2[out_slot].re),
+                                                                   WORK_FRAC - TRI_FRAC), TRI_W));
+                  row_next[layer].im = tri_t'(saturate(round_shift(wide_t'(proj_p2[out_slot].im),
+                                                                   WORK_FRAC - TRI_FRAC), TRI_W));
                 end
               end
             end
@@ -476,13 +539,68 @@ module aly_qr_step
         end
       end
     end
+
+    assign held_next[OUT_W-META_TAG_W-1-:OUT_SLOTS*LAYER_W] = slot_layer_next;
+    assign held_next[EARLIER_W+:NEW_ROW_W] = row_next;
+  end
+
+  // pack what the later steps and the result queue read
+  assign held_next[OUT_W-1-:META_TAG_W] = head_tag;
+  assign held_next[EARLIER_W+NEW_ROW_W+:$bits(meta_pos_t)] = pos_next;
+  if (STEP > 0) begin : g_next_earlier
+    assign held_next[EARLIER_W-1:0] = held_head[EARLIER_W-1:0];
   end
 
   // The next step takes out_meta with the first output beat, 5 cycles after it loads,
   // and the next item loads it no sooner than 6 cycles later.
   always_ff @(posedge clk) begin
     if (p2_done_q) begin
-      out_meta <= meta_next;
+      out_held_q <= held_next;
+    end
+  end
+
+  // unpack for the next step, with every field not yet produced zero
+  assign out_tag = out_held_q[OUT_W-1-:META_TAG_W];
+
+  for (genvar slot = 0; slot < LAYERS_MAX; slot++) begin : g_out_slot
+    if (slot < OUT_SLOTS) begin : g_held
+      assign out_slot_layer[slot] = out_held_q[OUT_W-META_TAG_W-OUT_SLOTS*LAYER_W+slot*LAYER_W+:LAYER_W];
+    end else begin : g_zero
+      assign out_slot_layer[slot] = '0;
+    end
+  end
+
+  for (genvar position = 0; position < LAYERS_MAX; position++) begin : g_out_position
+    if (position < STEP) begin : g_held
+      assign {out_pos[position], out_row[position]} =
+          out_held_q[position*META_RESULT_W+:META_RESULT_W];
+    end else if (position == STEP) begin : g_new
+      assign out_pos[position] = out_held_q[EARLIER_W+NEW_ROW_W+:$bits(meta_pos_t)];
+      if (WORKING > 1) begin : g_row
+        assign out_row[position] = out_held_q[EARLIER_W+:NEW_ROW_W];
+      end else if (position < LAYERS_MAX - 1) begin : g_row_zero
+        assign out_row[position] = '0;
+      end
+    end else begin : g_zero
+      assign out_pos[position] = '0;
+      if (position < LAYERS_MAX - 1) begin : g_row_zero
+        assign out_row[position] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    out_meta = '0;
+    out_meta.hdr = out_tag.hdr;
+    out_meta.layers = out_tag.layers;
+    out_meta.slot_layer = out_slot_layer;
+    for (int position = 0; position < LAYERS_MAX; position++) begin
+      out_meta.perm[position] = out_pos[position].perm;
+      out_meta.r_diag[position] = out_pos[position].r_diag;
+      out_meta.r_diag_inv[position] = out_pos[position].r_diag_inv;
+    end
+    for (int row = 0; row < LAYERS_MAX - 1; row++) begin
+      out_meta.r_row[row][NUM_LAYERS-1:0] = out_row[row];
     end
   end
 
@@ -508,7 +626,7 @@ module aly_qr_step
   assign seq_first  = p2_done_q;
   assign seq_beat   = p2_done_q || seq_busy_q;
   assign seq_last   = seq_beat && (seq_beat_q == BEAT_W'(BEATS - 1));
-  assign seq_marker = p2_done_q ? meta_head.hdr.marker : seq_marker_q;
+  assign seq_marker = p2_done_q ? head_tag.hdr.marker : seq_marker_q;
   assign row_read   = seq_beat && !seq_marker;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -530,7 +648,7 @@ module aly_qr_step
         seq_beat_q <= seq_last ? '0 : seq_beat_q + 1'b1;
       end
       if (p2_done_q) begin
-        seq_marker_q <= meta_head.hdr.marker;
+        seq_marker_q <= head_tag.hdr.marker;
       end
     end
   end
@@ -556,7 +674,7 @@ module aly_qr_step
   // slots that hold columns of the item being replayed
   always_comb begin
     for (int slot = 0; slot < WORKING; slot++) begin
-      seq_slot_en[slot] = p2_active_q && (layer_count_t'(STEP + slot) < meta_head.layers);
+      seq_slot_en[slot] = p2_active_q && (layer_count_t'(STEP + slot) < head_tag.layers);
     end
   end
 
