@@ -99,7 +99,22 @@ package aly_qr_pkg;
     return value;
   endfunction
 
-  // position of entry (row, col) in r_off, row < col
+  // Square of a working entry, adding each cross product once at twice its
+  // weight. A negative value is folded to its one's complement f, and 2f + 1
+  // completes its square, so no negation carry chain is needed.
+  function automatic logic [2*WORK_W-1:0] entry_square(work_t value);
+    logic [  WORK_W-2:0] folded;
+    logic [2*WORK_W-1:0] sum;
+    folded = value[WORK_W-2:0] ^ {(WORK_W - 1) {value[WORK_W-1]}};
+    sum = value[WORK_W-1] ? (2 * WORK_W)'({folded, 1'b1}) : '0;
+    for (int unsigned index = 0; index < WORK_W - 1; index++) begin
+      sum = sum + ({(2 * WORK_W) {folded[index]}}
+          & ((((2 * WORK_W)'(folded) >> (index + 1)) << (2 * index + 2))
+          | ((2 * WORK_W)'(1) << (2 * index))));
+    end
+    return sum;
+  endfunction
+
   // jobs that need a decomposition
   function automatic logic job_needs_qr(job_t job);
     return !job.det_linear && (job.layers != layer_count_t'(1));

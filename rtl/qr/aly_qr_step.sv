@@ -109,8 +109,8 @@ module aly_qr_step
     for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm
       always_ff @(posedge clk) begin
         if (in_valid && in_slot_en[slot]) begin
-          norm_prod_g1[row][slot] <= PROD_W'(in_beat.entry[row][slot].re * in_beat.entry[row][slot].re)
-              + PROD_W'(in_beat.entry[row][slot].im * in_beat.entry[row][slot].im);
+          norm_prod_g1[row][slot] <= PROD_W'(entry_square(in_beat.entry[row][slot].re)) +
+              PROD_W'(entry_square(in_beat.entry[row][slot].im));
         end
       end
     end
