@@ -98,11 +98,13 @@ bind aly_qr_front aly_activity_counter #(
 // row, projections and slot enables are never read, so synthesis removes
 // them and they are not counted here.
 bind aly_qr_step aly_activity_counter #(
-    .TERMS(25),
+    .TERMS(27),
     .WIDTH({
+      32'($bits(aly_qr_pkg::work_cplx_t)),
+      32'(QUEUE_W + 1),
       32'(2 + WORKING),
-      32'(aly_qr_pkg::BEAT_ROWS * aly_qr_pkg::PROD_W),
-      32'(2 * aly_qr_pkg::BEAT_ROWS * aly_qr_pkg::PROD_W),
+      32'(GRAM_ROWS * aly_qr_pkg::PROD_W),
+      32'(2 * GRAM_ROWS * aly_qr_pkg::PROD_W),
       32'(4),
       32'(1 + WORKING),
       32'(1 + WORKING),
@@ -131,6 +133,8 @@ bind aly_qr_step aly_activity_counter #(
       32'(1)
     }),
     .COPIES({
+      32'(GRAM_SERIAL ? QUEUE_DEPTH * WORKING : 0),
+      32'(GRAM_SERIAL ? 1 : 0),
       32'(1),
       32'(WORKING),
       32'((WORKING > 1) ? PAIRS : 0),
@@ -161,11 +165,13 @@ bind aly_qr_step aly_activity_counter #(
     .clk(clk),
     .rst_n(rst_n),
     .count({
+      8'($countones(queue_load) * $countones(in_slot_en)),
+      8'(GRAM_SERIAL && gram_valid),
       8'(in_valid && in_first),
-      in_valid ? 8'($countones(in_slot_en)) : 8'(0),
-      in_valid ? 8'($countones(in_slot_en) * ($countones(in_slot_en) - 1) / 2) : 8'(0),
+      gram_valid ? 8'($countones(in_slot_en)) : 8'(0),
+      gram_valid ? 8'($countones(in_slot_en) * ($countones(in_slot_en) - 1) / 2) : 8'(0),
       8'(1),
-      8'(in_valid),
+      8'(gram_valid),
       8'(g1_valid_q && g1_last_q),
       g1_valid_q ? 8'($countones(g1_slot_en_q)) : 8'(0),
       g1_valid_q ? 8'($countones(g1_slot_en_q) * ($countones(g1_slot_en_q) - 1) / 2) : 8'(0),

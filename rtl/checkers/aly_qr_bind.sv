@@ -33,15 +33,20 @@ bind aly_qr aly_qr_checker #(
 );
 
 bind aly_qr_step aly_qr_step_checker #(
-    .STEP   (STEP),
-    .WORKING(WORKING),
-    .PAIRS  (PAIRS)
+    .STEP     (STEP),
+    .WORKING  (WORKING),
+    .PAIRS    (PAIRS),
+    .GRAM_ROWS(GRAM_ROWS),
+    .QUEUE_W  (QUEUE_W)
 ) u_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .in_valid    (in_valid),
     .in_first    (in_first),
     .in_meta     (in_meta),
+    .gram_valid  (gram_valid),
+    .gram_first  (gram_first),
+    .queue_count (queue_count_q),
     .g1_valid_q  (g1_valid_q),
     .g1_last_q   (g1_last_q),
     .g2_done_q   (g2_done_q),

@@ -25,7 +25,7 @@ module aly_qr
 
   // Result queue depth: decompositions in flight over one every 6 cycles, plus margin
   localparam int unsigned BEATS = (NUM_ANTENNAS + NUM_LAYERS + BEAT_ROWS - 1) / BEAT_ROWS;
-  localparam int unsigned STEP_LATENCY = BEATS + 15;
+  localparam int unsigned STEP_LATENCY = BEATS + 15 + gram_delay(BEATS);
   localparam int unsigned LATENCY = NUM_LAYERS * STEP_LATENCY + NUM_ANTENNAS / BEAT_ROWS + 3;
   localparam int unsigned RESULT_DEPTH = (LATENCY + DECOMP_INTERVAL - 1) / DECOMP_INTERVAL + 2;
 

@@ -22,6 +22,16 @@ package aly_qr_pkg;
   localparam int unsigned BEAT_ROWS = 2;
   localparam int unsigned DECOMP_INTERVAL = 6;
 
+  // A step whose rows fit in the decomposition interval forms its Gram
+  // products one row per cycle, which adds cycles to its latency.
+  function automatic logic gram_serial(int unsigned beats);
+    return beats * BEAT_ROWS <= DECOMP_INTERVAL;
+  endfunction
+
+  function automatic int unsigned gram_delay(int unsigned beats);
+    return gram_serial(beats) ? beats * (BEAT_ROWS - 1) : 0;
+  endfunction
+
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [QVEC_W-1:0] qvec_t;
   typedef logic signed [GRAM_W-1:0] gram_t;

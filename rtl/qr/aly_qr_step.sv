@@ -32,13 +32,22 @@ module aly_qr_step
   localparam int unsigned SLOT_W = (WORKING > 1) ? $clog2(WORKING) : 1;
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 
+  // Gram products of one row per cycle when the rows of a group fit in the
+  // decomposition interval, of a whole beat otherwise
+  localparam bit GRAM_SERIAL = gram_serial(BEATS);
+  localparam int unsigned GRAM_ROWS = GRAM_SERIAL ? 1 : BEAT_ROWS;
+  localparam int unsigned GRAM_DELAY = gram_delay(BEATS);
+  localparam int unsigned QUEUE_DEPTH = GRAM_SERIAL ? BEATS : 1;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
   // rows wait for the scalars; sized for one beat per cycle
-  localparam int unsigned ROW_DEPTH = BEATS + 12;
+  localparam int unsigned ROW_DEPTH = BEATS + GRAM_DELAY + 12;
   localparam int unsigned ROW_PTR_W = $clog2(ROW_DEPTH);
 
-  // An item waits BEATS + 10 cycles from its first beat to its replay, and
-  // starts are at least 6 cycles apart, so 3 entries suffice in both builds.
-  localparam int unsigned META_DEPTH = (BEATS + 9) / DECOMP_INTERVAL + 1;
+  // An item waits BEATS + GRAM_DELAY + 10 cycles from its first beat to its
+  // replay, and starts are at least 6 cycles apart, so 3 entries suffice in
+  // both builds.
+  localparam int unsigned META_DEPTH = (BEATS + GRAM_DELAY + 9) / DECOMP_INTERVAL + 1;
 
   localparam int unsigned XPROD_W = RSQRT_IN_W + RSQRT_MANT_W;
   localparam int unsigned GPROD_W = GRAM_W + RSQRT_MANT_W;
@@ -86,11 +95,98 @@ module aly_qr_step
     end
   end
 
+  // Gram rows
+
+  logic gram_valid;
+  logic gram_first;
+  logic gram_last;
+  work_cplx_t [GRAM_ROWS-1:0][WORKING-1:0] gram_entry;
+  logic [QUEUE_DEPTH-1:0] queue_load;
+  logic [QUEUE_W-1:0] queue_count_q;
+
+  // A serial step takes row 0 of the first beat at once and queues every
+  // later row, so its rows run on for BEATS cycles after the last beat.
+  if (GRAM_SERIAL) begin : g_serial
+    work_cplx_t [QUEUE_DEPTH-1:0][WORKING-1:0] queue_q;
+    logic queue_pop;
+    logic [QUEUE_W-1:0] queue_tail;
+    logic queue_closing_q;
+
+    // serve the oldest queued row, or row 0 of a beat that finds none
+    assign queue_pop  = queue_count_q != '0;
+    assign queue_tail = queue_count_q - QUEUE_W'(queue_pop);
+    assign gram_valid = in_valid || queue_pop;
+    assign gram_first = in_valid && in_first;
+    assign gram_last  = queue_closing_q && (queue_count_q == QUEUE_W'(1));
+
+    for (genvar slot = 0; slot < WORKING; slot++) begin : g_serve
+      assign gram_entry[0][slot] = queue_pop ? queue_q[0][slot] : in_beat.entry[0][slot];
+    end
+
+    // shift the queue and append the rows not served
+    always_comb begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        queue_load[entry] = (queue_pop && (QUEUE_W'(entry + 1) < queue_count_q))
+            || (in_valid && (QUEUE_W'(entry) == queue_tail))
+            || (in_valid && queue_pop && (QUEUE_W'(entry) == queue_tail + 1'b1));
+      end
+    end
+
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      work_cplx_t [WORKING-1:0] shifted;
+
+      if (entry + 1 < QUEUE_DEPTH) begin : g_shift
+        assign shifted = queue_q[entry+1];
+      end else begin : g_end
+        assign shifted = queue_q[entry];
+      end
+
+      for (genvar slot = 0; slot < WORKING; slot++) begin : g_slot
+        always_ff @(posedge clk) begin
+          if (queue_load[entry] && in_slot_en[slot]) begin
+            if (in_valid && queue_pop && (QUEUE_W'(entry) == queue_tail)) begin
+              queue_q[entry][slot] <= in_beat.entry[0][slot];
+            end else if (in_valid && (QUEUE_W'(entry) == queue_tail + QUEUE_W'(queue_pop))) begin
+              queue_q[entry][slot] <= in_beat.entry[BEAT_ROWS-1][slot];
+            end else begin
+              queue_q[entry][slot] <= shifted[slot];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_count_q   <= '0;
+        queue_closing_q <= 1'b0;
+      end else if (gram_valid) begin
+        queue_count_q <= queue_tail + (in_valid ? QUEUE_W'(BEAT_ROWS) - QUEUE_W'(!queue_pop) : '0);
+        queue_closing_q <= in_valid ? in_last : queue_closing_q && !gram_last;
+      end
+    end
+  end else begin : g_parallel
+    assign gram_valid = in_valid;
+    assign gram_first = in_valid && in_first;
+    assign gram_last = in_last;
+    assign queue_load = '0;
+    assign queue_count_q = '0;
+
+    for (genvar row = 0; row < GRAM_ROWS; row++) begin : g_row
+      for (genvar slot = 0; slot < WORKING; slot++) begin : g_slot
+        assign gram_entry[row][slot] = in_beat.entry[row][slot];
+      end
+    end
+  end
+
   // Gram accumulation
 
-  logic signed [PROD_W-1:0] norm_prod_g1[BEAT_ROWS][WORKING];
-  logic signed [PROD_W-1:0] cross_re_g1[BEAT_ROWS][PAIRS];
-  logic signed [PROD_W-1:0] cross_im_g1[BEAT_ROWS][PAIRS];
+  logic signed [PROD_W-1:0] norm_prod_g1[GRAM_ROWS][WORKING];
+  logic signed [PROD_W-1:0] cross_re_g1[GRAM_ROWS][PAIRS];
+  logic signed [PROD_W-1:0] cross_im_g1[GRAM_ROWS][PAIRS];
+  logic signed [ACC_W-1:0] norm_rows_g1[WORKING];
+  logic signed [ACC_W-1:0] cross_re_rows_g1[PAIRS];
+  logic signed [ACC_W-1:0] cross_im_rows_g1[PAIRS];
   logic g1_valid_q;
   logic g1_first_q;
   logic g1_last_q;
@@ -104,13 +200,13 @@ module aly_qr_step
   logic g2_active_q;
   logic [WORKING-1:0] g2_slot_en_q;
 
-  // form the products of one beat
-  for (genvar row = 0; row < BEAT_ROWS; row++) begin : g_gram_row
+  // form the products of one row or beat
+  for (genvar row = 0; row < GRAM_ROWS; row++) begin : g_gram_row
     for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm
       always_ff @(posedge clk) begin
-        if (in_valid && in_slot_en[slot]) begin
-          norm_prod_g1[row][slot] <= PROD_W'(entry_square(in_beat.entry[row][slot].re)) +
-              PROD_W'(entry_square(in_beat.entry[row][slot].im));
+        if (gram_valid && in_slot_en[slot]) begin
+          norm_prod_g1[row][slot] <= PROD_W'(entry_square(gram_entry[row][slot].re)) +
+              PROD_W'(entry_square(gram_entry[row][slot].im));
         end
       end
     end
@@ -118,15 +214,15 @@ module aly_qr_step
     for (genvar low = 0; low < WORKING; low++) begin : g_low
       for (genvar high = low + 1; high < WORKING; high++) begin : g_high
         always_ff @(posedge clk) begin
-          if (in_valid && in_slot_en[high]) begin
+          if (gram_valid && in_slot_en[high]) begin
             cross_re_g1[row][pair_index(
                 low, high
-            )] <= PROD_W'(in_beat.entry[row][low].re * in_beat.entry[row][high].re) +
-                PROD_W'(in_beat.entry[row][low].im * in_beat.entry[row][high].im);
+            )] <= PROD_W'(gram_entry[row][low].re * gram_entry[row][high].re) +
+                PROD_W'(gram_entry[row][low].im * gram_entry[row][high].im);
             cross_im_g1[row][pair_index(
                 low, high
-            )] <= PROD_W'(in_beat.entry[row][low].re * in_beat.entry[row][high].im) -
-                PROD_W'(in_beat.entry[row][low].im * in_beat.entry[row][high].re);
+            )] <= PROD_W'(gram_entry[row][low].re * gram_entry[row][high].im) -
+                PROD_W'(gram_entry[row][low].im * gram_entry[row][high].re);
           end
         end
       end
@@ -134,7 +230,7 @@ module aly_qr_step
   end
 
   if (WORKING == 1) begin : g_no_pair
-    for (genvar row = 0; row < BEAT_ROWS; row++) begin : g_row
+    for (genvar row = 0; row < GRAM_ROWS; row++) begin : g_row
       assign cross_re_g1[row][0] = '0;
       assign cross_im_g1[row][0] = '0;
     end
@@ -153,10 +249,10 @@ module aly_qr_step
       g2_active_q <= 1'b0;
       g2_slot_en_q <= '0;
     end else begin
-      g1_valid_q <= in_valid;
-      g1_first_q <= in_valid && in_first;
-      g1_last_q  <= in_valid && in_last;
-      if (in_valid) begin
+      g1_valid_q <= gram_valid;
+      g1_first_q <= gram_first;
+      g1_last_q  <= gram_valid && gram_last;
+      if (gram_valid) begin
         g1_active_q  <= in_active;
         g1_slot_en_q <= in_slot_en;
       end
@@ -168,12 +264,29 @@ module aly_qr_step
     end
   end
 
-  // accumulate over the beats of one item
+  // add the rows of one cycle
+  always_comb begin
+    for (int slot = 0; slot < WORKING; slot++) begin
+      norm_rows_g1[slot] = '0;
+      for (int row = 0; row < GRAM_ROWS; row++) begin
+        norm_rows_g1[slot] += ACC_W'(norm_prod_g1[row][slot]);
+      end
+    end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      cross_re_rows_g1[pair] = '0;
+      cross_im_rows_g1[pair] = '0;
+      for (int row = 0; row < GRAM_ROWS; row++) begin
+        cross_re_rows_g1[pair] += ACC_W'(cross_re_g1[row][pair]);
+        cross_im_rows_g1[pair] += ACC_W'(cross_im_g1[row][pair]);
+      end
+    end
+  end
+
+  // accumulate over the rows of one item
   for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm_acc
     always_ff @(posedge clk) begin
       if (g1_valid_q && g1_slot_en_q[slot]) begin
-        norm_acc_g2[slot] <= (g1_first_q ? ACC_W'(0) : norm_acc_g2[slot])
-            + ACC_W'(norm_prod_g1[0][slot]) + ACC_W'(norm_prod_g1[1][slot]);
+        norm_acc_g2[slot] <= (g1_first_q ? ACC_W'(0) : norm_acc_g2[slot]) + norm_rows_g1[slot];
       end
     end
   end
@@ -187,9 +300,9 @@ module aly_qr_step
       always_ff @(posedge clk) begin
         if (g1_valid_q && g1_slot_en_q[high]) begin
           cross_re_g2[Pair] <= (g1_first_q ? ACC_W'(0) : cross_re_g2[Pair])
-              + ACC_W'(cross_re_g1[0][Pair]) + ACC_W'(cross_re_g1[1][Pair]);
+              + cross_re_rows_g1[Pair];
           cross_im_g2[Pair] <= (g1_first_q ? ACC_W'(0) : cross_im_g2[Pair])
-              + ACC_W'(cross_im_g1[0][Pair]) + ACC_W'(cross_im_g1[1][Pair]);
+              + cross_im_rows_g1[Pair];
         end
       end
     end
