@@ -32,11 +32,22 @@ module aly_qr_step
   localparam int unsigned SLOT_W = (WORKING > 1) ? $clog2(WORKING) : 1;
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 
+  // Gram products of one row per cycle when the rows of a group fit in the
+  // decomposition interval, of a whole beat otherwise
+  localparam bit GRAM_SERIAL = gram_serial(BEATS);
+  localparam int unsigned GRAM_ROWS = GRAM_SERIAL ? 1 : BEAT_ROWS;
+  localparam int unsigned GRAM_DELAY = gram_delay(BEATS);
+  localparam int unsigned QUEUE_DEPTH = GRAM_SERIAL ? BEATS : 1;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
   // rows wait for the scalars; sized for one beat per cycle
-  localparam int unsigned ROW_DEPTH = BEATS + 12;
+  localparam int unsigned ROW_DEPTH = BEATS + GRAM_DELAY + 12;
   localparam int unsigned ROW_PTR_W = $clog2(ROW_DEPTH);
-  localparam int unsigned META_DEPTH = 4;
-  localparam int unsigned R_ROW = (STEP < LAYERS_MAX - 1) ? STEP : 0;
+
+  // An item waits BEATS + GRAM_DELAY + 10 cycles from its first beat to its
+  // replay, and starts are at least 6 cycles apart, so 3 entries suffice in
+  // both builds.
+  localparam int unsigned META_DEPTH = (BEATS + GRAM_DELAY + 9) / DECOMP_INTERVAL + 1;
 
   localparam int unsigned XPROD_W = RSQRT_IN_W + RSQRT_MANT_W;
   localparam int unsigned GPROD_W = GRAM_W + RSQRT_MANT_W;
@@ -84,11 +95,98 @@ module aly_qr_step
     end
   end
 
+  // Gram rows
+
+  logic gram_valid;
+  logic gram_first;
+  logic gram_last;
+  work_cplx_t [GRAM_ROWS-1:0][WORKING-1:0] gram_entry;
+  logic [QUEUE_DEPTH-1:0] queue_load;
+  logic [QUEUE_W-1:0] queue_count_q;
+
+  // A serial step takes row 0 of the first beat at once and queues every
+  // later row, so its rows run on for BEATS cycles after the last beat.
+  if (GRAM_SERIAL) begin : g_serial
+    work_cplx_t [QUEUE_DEPTH-1:0][WORKING-1:0] queue_q;
+    logic queue_pop;
+    logic [QUEUE_W-1:0] queue_tail;
+    logic queue_closing_q;
+
+    // serve the oldest queued row, or row 0 of a beat that finds none
+    assign queue_pop  = queue_count_q != '0;
+    assign queue_tail = queue_count_q - QUEUE_W'(queue_pop);
+    assign gram_valid = in_valid || queue_pop;
+    assign gram_first = in_valid && in_first;
+    assign gram_last  = queue_closing_q && (queue_count_q == QUEUE_W'(1));
+
+    for (genvar slot = 0; slot < WORKING; slot++) begin : g_serve
+      assign gram_entry[0][slot] = queue_pop ? queue_q[0][slot] : in_beat.entry[0][slot];
+    end
+
+    // shift the queue and append the rows not served
+    always_comb begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        queue_load[entry] = (queue_pop && (QUEUE_W'(entry + 1) < queue_count_q))
+            || (in_valid && (QUEUE_W'(entry) == queue_tail))
+            || (in_valid && queue_pop && (QUEUE_W'(entry) == queue_tail + 1'b1));
+      end
+    end
+
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+      work_cplx_t [WORKING-1:0] shifted;
+
+      if (entry + 1 < QUEUE_DEPTH) begin : g_shift
+        assign shifted = queue_q[entry+1];
+      end else begin : g_end
+        assign shifted = queue_q[entry];
+      end
+
+      for (genvar slot = 0; slot < WORKING; slot++) begin : g_slot
+        always_ff @(posedge clk) begin
+          if (queue_load[entry] && in_slot_en[slot]) begin
+            if (in_valid && queue_pop && (QUEUE_W'(entry) == queue_tail)) begin
+              queue_q[entry][slot] <= in_beat.entry[0][slot];
+            end else if (in_valid && (QUEUE_W'(entry) == queue_tail + QUEUE_W'(queue_pop))) begin
+              queue_q[entry][slot] <= in_beat.entry[BEAT_ROWS-1][slot];
+            end else begin
+              queue_q[entry][slot] <= shifted[slot];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_count_q   <= '0;
+        queue_closing_q <= 1'b0;
+      end else if (gram_valid) begin
+        queue_count_q <= queue_tail + (in_valid ? QUEUE_W'(BEAT_ROWS) - QUEUE_W'(!queue_pop) : '0);
+        queue_closing_q <= in_valid ? in_last : queue_closing_q && !gram_last;
+      end
+    end
+  end else begin : g_parallel
+    assign gram_valid = in_valid;
+    assign gram_first = in_valid && in_first;
+    assign gram_last = in_last;
+    assign queue_load = '0;
+    assign queue_count_q = '0;
+
+    for (genvar row = 0; row < GRAM_ROWS; row++) begin : g_row
+      for (genvar slot = 0; slot < WORKING; slot++) begin : g_slot
+        assign gram_entry[row][slot] = in_beat.entry[row][slot];
+      end
+    end
+  end
+
   // Gram accumulation
 
-  logic signed [PROD_W-1:0] norm_prod_g1[BEAT_ROWS][WORKING];
-  logic signed [PROD_W-1:0] cross_re_g1[BEAT_ROWS][PAIRS];
-  logic signed [PROD_W-1:0] cross_im_g1[BEAT_ROWS][PAIRS];
+  logic signed [PROD_W-1:0] norm_prod_g1[GRAM_ROWS][WORKING];
+  logic signed [PROD_W-1:0] cross_re_g1[GRAM_ROWS][PAIRS];
+  logic signed [PROD_W-1:0] cross_im_g1[GRAM_ROWS][PAIRS];
+  logic signed [ACC_W-1:0] norm_rows_g1[WORKING];
+  logic signed [ACC_W-1:0] cross_re_rows_g1[PAIRS];
+  logic signed [ACC_W-1:0] cross_im_rows_g1[PAIRS];
   logic g1_valid_q;
   logic g1_first_q;
   logic g1_last_q;
@@ -102,13 +200,13 @@ module aly_qr_step
   logic g2_active_q;
   logic [WORKING-1:0] g2_slot_en_q;
 
-  // form the products of one beat
-  for (genvar row = 0; row < BEAT_ROWS; row++) begin : g_gram_row
+  // form the products of one row or beat
+  for (genvar row = 0; row < GRAM_ROWS; row++) begin : g_gram_row
     for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm
       always_ff @(posedge clk) begin
-        if (in_valid && in_slot_en[slot]) begin
-          norm_prod_g1[row][slot] <= PROD_W'(in_beat.entry[row][slot].re * in_beat.entry[row][slot].re)
-              + PROD_W'(in_beat.entry[row][slot].im * in_beat.entry[row][slot].im);
+        if (gram_valid && in_slot_en[slot]) begin
+          norm_prod_g1[row][slot] <= PROD_W'(entry_square(gram_entry[row][slot].re)) +
+              PROD_W'(entry_square(gram_entry[row][slot].im));
         end
       end
     end
@@ -116,15 +214,15 @@ module aly_qr_step
     for (genvar low = 0; low < WORKING; low++) begin : g_low
       for (genvar high = low + 1; high < WORKING; high++) begin : g_high
         always_ff @(posedge clk) begin
-          if (in_valid && in_slot_en[high]) begin
+          if (gram_valid && in_slot_en[high]) begin
             cross_re_g1[row][pair_index(
                 low, high
-            )] <= PROD_W'(in_beat.entry[row][low].re * in_beat.entry[row][high].re) +
-                PROD_W'(in_beat.entry[row][low].im * in_beat.entry[row][high].im);
+            )] <= PROD_W'(gram_entry[row][low].re * gram_entry[row][high].re) +
+                PROD_W'(gram_entry[row][low].im * gram_entry[row][high].im);
             cross_im_g1[row][pair_index(
                 low, high
-            )] <= PROD_W'(in_beat.entry[row][low].re * in_beat.entry[row][high].im) -
-                PROD_W'(in_beat.entry[row][low].im * in_beat.entry[row][high].re);
+            )] <= PROD_W'(gram_entry[row][low].re * gram_entry[row][high].im) -
+                PROD_W'(gram_entry[row][low].im * gram_entry[row][high].re);
           end
         end
       end
@@ -132,7 +230,7 @@ module aly_qr_step
   end
 
   if (WORKING == 1) begin : g_no_pair
-    for (genvar row = 0; row < BEAT_ROWS; row++) begin : g_row
+    for (genvar row = 0; row < GRAM_ROWS; row++) begin : g_row
       assign cross_re_g1[row][0] = '0;
       assign cross_im_g1[row][0] = '0;
     end
@@ -151,10 +249,10 @@ module aly_qr_step
       g2_active_q <= 1'b0;
       g2_slot_en_q <= '0;
     end else begin
-      g1_valid_q <= in_valid;
-      g1_first_q <= in_valid && in_first;
-      g1_last_q  <= in_valid && in_last;
-      if (in_valid) begin
+      g1_valid_q <= gram_valid;
+      g1_first_q <= gram_first;
+      g1_last_q  <= gram_valid && gram_last;
+      if (gram_valid) begin
         g1_active_q  <= in_active;
         g1_slot_en_q <= in_slot_en;
       end
@@ -166,12 +264,29 @@ module aly_qr_step
     end
   end
 
-  // accumulate over the beats of one item
+  // add the rows of one cycle
+  always_comb begin
+    for (int slot = 0; slot < WORKING; slot++) begin
+      norm_rows_g1[slot] = '0;
+      for (int row = 0; row < GRAM_ROWS; row++) begin
+        norm_rows_g1[slot] += ACC_W'(norm_prod_g1[row][slot]);
+      end
+    end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      cross_re_rows_g1[pair] = '0;
+      cross_im_rows_g1[pair] = '0;
+      for (int row = 0; row < GRAM_ROWS; row++) begin
+        cross_re_rows_g1[pair] += ACC_W'(cross_re_g1[row][pair]);
+        cross_im_rows_g1[pair] += ACC_W'(cross_im_g1[row][pair]);
+      end
+    end
+  end
+
+  // accumulate over the rows of one item
   for (genvar slot = 0; slot < WORKING; slot++) begin : g_norm_acc
     always_ff @(posedge clk) begin
       if (g1_valid_q && g1_slot_en_q[slot]) begin
-        norm_acc_g2[slot] <= (g1_first_q ? ACC_W'(0) : norm_acc_g2[slot])
-            + ACC_W'(norm_prod_g1[0][slot]) + ACC_W'(norm_prod_g1[1][slot]);
+        norm_acc_g2[slot] <= (g1_first_q ? ACC_W'(0) : norm_acc_g2[slot]) + norm_rows_g1[slot];
       end
     end
   end
@@ -185,9 +300,9 @@ module aly_qr_step
       always_ff @(posedge clk) begin
         if (g1_valid_q && g1_slot_en_q[high]) begin
           cross_re_g2[Pair] <= (g1_first_q ? ACC_W'(0) : cross_re_g2[Pair])
-              + ACC_W'(cross_re_g1[0][Pair]) + ACC_W'(cross_re_g1[1][Pair]);
+              + cross_re_rows_g1[Pair];
           cross_im_g2[Pair] <= (g1_first_q ? ACC_W'(0) : cross_im_g2[Pair])
-              + ACC_W'(cross_im_g1[0][Pair]) + ACC_W'(cross_im_g1[1][Pair]);
+              + cross_im_rows_g1[Pair];
         end
       end
     end
@@ -426,49 +541,110 @@ module aly_qr_step
 
   // Per-item state
 
+  // The meta FIFO holds the tag, the layers of the working slots and the
+  // results of the earlier steps only. The results of this and later steps
+  // are zero until they are produced, so they are not stored.
+  typedef struct packed {
+    item_hdr_t hdr;
+    layer_count_t layers;
+  } meta_tag_t;
+
+  typedef struct packed {
+    logic [LAYER_W-1:0] perm;
+    tri_t r_diag;
+    inv_t r_diag_inv;
+  } meta_pos_t;
+
+  typedef tri_cplx_t [NUM_LAYERS-1:0] meta_row_t;
+
+  localparam int unsigned META_TAG_W = $bits(meta_tag_t);
+  localparam int unsigned META_RESULT_W = $bits(meta_pos_t) + $bits(meta_row_t);
+  localparam int unsigned EARLIER_W = STEP * META_RESULT_W;
+  localparam int unsigned HELD_W = META_TAG_W + WORKING * LAYER_W + EARLIER_W;
+  localparam int unsigned OUT_SLOTS = WORKING - 1;
+  localparam int unsigned NEW_ROW_W = (WORKING > 1) ? $bits(meta_row_t) : 0;
+  localparam int unsigned OUT_W = META_TAG_W + OUT_SLOTS * LAYER_W + $bits(
+      meta_pos_t
+  ) + NEW_ROW_W + EARLIER_W;
+
   logic meta_out_valid;
-  qr_meta_t meta_head;
-  qr_meta_t meta_next;
+  logic [HELD_W-1:0] held_in;
+  logic [HELD_W-1:0] held_head;
+  meta_tag_t head_tag;
+  logic [WORKING-1:0][LAYER_W-1:0] head_slot_layer;
+  meta_pos_t pos_next;
+  logic [OUT_W-1:0] held_next;
+  logic [OUT_W-1:0] out_held_q;
+  meta_tag_t out_tag;
+  logic [LAYERS_MAX-1:0][LAYER_W-1:0] out_slot_layer;
+  meta_pos_t [LAYERS_MAX-1:0] out_pos;
+  meta_row_t [LAYERS_MAX-2:0] out_row;
+
+  // pack the fields this step needs
+  assign held_in[HELD_W-1-:META_TAG_W] = {in_meta.hdr, in_meta.layers};
+  for (genvar slot = 0; slot < WORKING; slot++) begin : g_held_slot
+    assign held_in[EARLIER_W+slot*LAYER_W+:LAYER_W] = in_meta.slot_layer[slot];
+  end
+  for (genvar position = 0; position < STEP; position++) begin : g_held_position
+    assign held_in[position*META_RESULT_W+:META_RESULT_W] = {
+      in_meta.perm[position],
+      in_meta.r_diag[position],
+      in_meta.r_diag_inv[position],
+      in_meta.r_row[position][NUM_LAYERS-1:0]
+    };
+  end
 
   aly_fifo #(
-      .WIDTH($bits(qr_meta_t)),
+      .WIDTH(HELD_W),
       .DEPTH(META_DEPTH)
   ) u_meta_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid && in_first),
       .in_ready (),
-      .in_data  (in_meta),
+      .in_data  (held_in),
       .out_valid(meta_out_valid),
       .out_ready(p2_done_q),
-      .out_data (meta_head),
+      .out_data (held_head),
       .count    ()
   );
 
-  // record the pivot column and the row of R
+  assign head_tag = held_head[HELD_W-1-:META_TAG_W];
+  assign head_slot_layer = held_head[EARLIER_W+:WORKING*LAYER_W];
+
+  // record the pivot column
   always_comb begin
-    meta_next = meta_head;
+    pos_next = '0;
     if (p2_active_q) begin
       for (int slot = 0; slot < WORKING; slot++) begin
         if (pivot_p2 == SLOT_W'(slot)) begin
-          meta_next.perm[STEP] = meta_head.slot_layer[slot];
+          pos_next.perm = head_slot_layer[slot];
         end
       end
-      meta_next.r_diag[STEP] = diag_p2;
-      meta_next.r_diag_inv[STEP] = inv_p2;
-      for (int out_slot = 0; out_slot + 1 < WORKING; out_slot++) begin
-        for (int slot = 0; slot < WORKING; slot++) begin
-          if (slot == ((SLOT_W'(out_slot) < pivot_p2) ? out_slot : out_slot + 1)) begin
-            meta_next.slot_layer[out_slot] = meta_head.slot_layer[slot];
-            if (STEP < LAYERS_MAX - 1) begin
-              for (int layer = 0; layer < LAYERS_MAX; layer++) begin
-                if (meta_head.slot_layer[slot] == layer_t'(layer)) begin
-                  meta_next.r_row[R_ROW][layer].re = tri_t
-                      '(saturate(round_shift(wide_t'(proj_p2[out_slot].re), WORK_FRAC - TRI_FRAC),
-                                 TRI_W));
-                  meta_next.r_row[R_ROW][layer].im = tri_t
-                      '(saturate(round_shift(wide_t'(proj_p2[out_slot].im), WORK_FRAC - TRI_FRAC),
-                                 TRI_W));
+      pos_next.r_diag = diag_p2;
+      pos_next.r_diag_inv = inv_p2;
+    end
+  end
+
+  // close the gap in the slot layers and record the row of R
+  if (WORKING > 1) begin : g_next_row
+    logic [OUT_SLOTS-1:0][LAYER_W-1:0] slot_layer_next;
+    meta_row_t row_next;
+
+    always_comb begin
+      slot_layer_next = head_slot_layer[OUT_SLOTS-1:0];
+      row_next = '0;
+      if (p2_active_q) begin
+        for (int out_slot = 0; out_slot < OUT_SLOTS; out_slot++) begin
+          for (int slot = 0; slot < WORKING; slot++) begin
+            if (slot == ((SLOT_W'(out_slot) < pivot_p2) ? out_slot : out_slot + 1)) begin
+              slot_layer_next[out_slot] = head_slot_layer[slot];
+              for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+                if (head_slot_layer[slot] == layer_t'(layer)) begin
+                  row_next[layer].re = tri_t'(saturate(round_shift(wide_t'(proj_p2[out_slot].re),
+                                                                   WORK_FRAC - TRI_FRAC), TRI_W));
+                  row_next[layer].im = tri_t'(saturate(round_shift(wide_t'(proj_p2[out_slot].im),
+                                                                   WORK_FRAC - TRI_FRAC), TRI_W));
                 end
               end
             end
@@ -476,13 +652,68 @@ module aly_qr_step
         end
       end
     end
+
+    assign held_next[OUT_W-META_TAG_W-1-:OUT_SLOTS*LAYER_W] = slot_layer_next;
+    assign held_next[EARLIER_W+:NEW_ROW_W] = row_next;
+  end
+
+  // pack what the later steps and the result queue read
+  assign held_next[OUT_W-1-:META_TAG_W] = head_tag;
+  assign held_next[EARLIER_W+NEW_ROW_W+:$bits(meta_pos_t)] = pos_next;
+  if (STEP > 0) begin : g_next_earlier
+    assign held_next[EARLIER_W-1:0] = held_head[EARLIER_W-1:0];
   end
 
   // The next step takes out_meta with the first output beat, 5 cycles after it loads,
   // and the next item loads it no sooner than 6 cycles later.
   always_ff @(posedge clk) begin
     if (p2_done_q) begin
-      out_meta <= meta_next;
+      out_held_q <= held_next;
+    end
+  end
+
+  // unpack for the next step, with every field not yet produced zero
+  assign out_tag = out_held_q[OUT_W-1-:META_TAG_W];
+
+  for (genvar slot = 0; slot < LAYERS_MAX; slot++) begin : g_out_slot
+    if (slot < OUT_SLOTS) begin : g_held
+      assign out_slot_layer[slot] = out_held_q[OUT_W-META_TAG_W-OUT_SLOTS*LAYER_W+slot*LAYER_W+:LAYER_W];
+    end else begin : g_zero
+      assign out_slot_layer[slot] = '0;
+    end
+  end
+
+  for (genvar position = 0; position < LAYERS_MAX; position++) begin : g_out_position
+    if (position < STEP) begin : g_held
+      assign {out_pos[position], out_row[position]} =
+          out_held_q[position*META_RESULT_W+:META_RESULT_W];
+    end else if (position == STEP) begin : g_new
+      assign out_pos[position] = out_held_q[EARLIER_W+NEW_ROW_W+:$bits(meta_pos_t)];
+      if (WORKING > 1) begin : g_row
+        assign out_row[position] = out_held_q[EARLIER_W+:NEW_ROW_W];
+      end else if (position < LAYERS_MAX - 1) begin : g_row_zero
+        assign out_row[position] = '0;
+      end
+    end else begin : g_zero
+      assign out_pos[position] = '0;
+      if (position < LAYERS_MAX - 1) begin : g_row_zero
+        assign out_row[position] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    out_meta = '0;
+    out_meta.hdr = out_tag.hdr;
+    out_meta.layers = out_tag.layers;
+    out_meta.slot_layer = out_slot_layer;
+    for (int position = 0; position < LAYERS_MAX; position++) begin
+      out_meta.perm[position] = out_pos[position].perm;
+      out_meta.r_diag[position] = out_pos[position].r_diag;
+      out_meta.r_diag_inv[position] = out_pos[position].r_diag_inv;
+    end
+    for (int row = 0; row < LAYERS_MAX - 1; row++) begin
+      out_meta.r_row[row][NUM_LAYERS-1:0] = out_row[row];
     end
   end
 
@@ -508,7 +739,7 @@ module aly_qr_step
   assign seq_first  = p2_done_q;
   assign seq_beat   = p2_done_q || seq_busy_q;
   assign seq_last   = seq_beat && (seq_beat_q == BEAT_W'(BEATS - 1));
-  assign seq_marker = p2_done_q ? meta_head.hdr.marker : seq_marker_q;
+  assign seq_marker = p2_done_q ? head_tag.hdr.marker : seq_marker_q;
   assign row_read   = seq_beat && !seq_marker;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -530,7 +761,7 @@ module aly_qr_step
         seq_beat_q <= seq_last ? '0 : seq_beat_q + 1'b1;
       end
       if (p2_done_q) begin
-        seq_marker_q <= meta_head.hdr.marker;
+        seq_marker_q <= head_tag.hdr.marker;
       end
     end
   end
@@ -556,7 +787,7 @@ module aly_qr_step
   // slots that hold columns of the item being replayed
   always_comb begin
     for (int slot = 0; slot < WORKING; slot++) begin
-      seq_slot_en[slot] = p2_active_q && (layer_count_t'(STEP + slot) < meta_head.layers);
+      seq_slot_en[slot] = p2_active_q && (layer_count_t'(STEP + slot) < head_tag.layers);
     end
   end
 
