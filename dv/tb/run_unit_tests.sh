@@ -13,6 +13,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$root/build/unit
 mkdir -p "$out"
 cd "$root"
+. scripts/reuse.sh
 passed=0
 failed=0
 
@@ -157,22 +158,9 @@ build() {
   [ -z "$coverage" ] || [ "$bench" != kb ] || bench_options="OPT_FAST=-O1 OPT_GLOBAL=-O2"
 
   # ALY_REUSE names an earlier build/unit folder whose build of this bench
-  # was copied into the output folder. Generated files equal to its own keep
-  # their timestamps, so make recompiles only the files that changed. The
-  # makefiles are compared as in dv/tb/top/build.sh.
+  # was copied into the output folder.
   if [ $status -eq 0 ] && [ -n "${ALY_REUSE:-}" ]; then
-    header_changed=0
-    for file in "$out/$name"/*.cpp "$out/$name"/*.h "$out/$name"/*.mk; do
-      previous=$ALY_REUSE/$name/$(basename "$file")
-      if cmp -s "$file" "$previous"; then
-        touch -r "$previous" "$file"
-      elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
-        sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
-        touch -r "$previous" "$file"
-      elif [ "${file%.h}" != "$file" ]; then
-        header_changed=1
-      fi
-    done
+    keep_timestamps "$out/$name" "$ALY_REUSE/$name" "$root"
 
     # compile a full rebuild of a coverage copy at -O0, as dv/tb/top/build.sh does
     if [ $header_changed = 1 ] && [ -n "$make_options" ]; then
