@@ -3,11 +3,39 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
+check_only=0
+if [ "$1" = --check ]; then
+  check_only=1
+  shift
+fi
 id=$1
-work=$2
+work=${2:-build/mutants}
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/table.tsv)
 IFS=$'\t' read -r _ unit kind file old new test <<< "$row"
 copy=$work/$id
+[ -n "$row" ] || { echo "mutant $id: not in dv/mutants/table.tsv"; exit 1; }
+
+# A row whose line is gone from its file cannot be applied. It stays a
+# failure until it is moved to dv/mutants/left.tsv and a new row is drawn.
+hits=$(grep -cxF -- "$old" "$file" 2>/dev/null)
+if [ "${hits:-0}" -eq 0 ]; then
+  echo "mutant $id: LINE GONE from $file, move the row to dv/mutants/left.tsv"
+  [ $check_only = 1 ] || echo "line gone" > "$work/$id.result"
+  exit $check_only
+fi
+[ "$hits" -eq 1 ] || echo "mutant $id: its line stands $hits times in $file, the first is mutated"
+case $test in
+  "top large "* | "top small "* | "unit "* | "proof "*) ;;
+  *)
+    echo "mutant $id: NO TEST, the row names '$test'"
+    [ $check_only = 1 ] || echo "no test" > "$work/$id.result"
+    exit $check_only
+    ;;
+esac
+if [ $check_only = 1 ]; then
+  echo "mutant $id: line found in $file, test $test"
+  exit 0
+fi
 
 # a row proved equivalent reruns its proof on the unmutated tree
 if [[ $test == proof* ]]; then

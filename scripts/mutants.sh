@@ -10,6 +10,18 @@ active=dv/mutants/active.txt
 for file in "$table" "$active" dv/run_times.tsv; do
   [ -f "$file" ] || { echo "mutants: $file not found"; exit 1; }
 done
+
+# --lines checks that every row's line and test are in place, and runs nothing
+if [ "$work" = --lines ]; then
+  failed=0
+  for id in $(tail -n +2 "$table" | cut -f1); do
+    scripts/mutant_one.sh --check "$id" || failed=$((failed + 1))
+  done
+  echo "mutants: $failed rows to move or complete"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
 mkdir -p "$work"
 rm -f "$work"/*.result
 begin=$(date +%s)
@@ -28,6 +40,7 @@ ids=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
 done)
 needs() {
   local test kind first
+  scripts/mutant_one.sh --check "$1" >/dev/null || return 0
   test=$(awk -F'\t' -v id="$1" '$1 == id {print $7}' "$table")
   read -r kind first _ <<< "$test"
   case $kind in
@@ -99,12 +112,17 @@ if [ "$waived" -gt 2 ]; then
   survived=$((survived + waived))
 fi
 broken=$(cat "$work"/*.result 2>/dev/null | grep -c "^broken" || true)
+gone=$(grep -l "^line gone" "$work"/*.result 2>/dev/null | xargs -r -n 1 basename | sed 's/\.result$//' | paste -sd ' ' -)
+untested=$(grep -l "^no test" "$work"/*.result 2>/dev/null | xargs -r -n 1 basename | sed 's/\.result$//' | paste -sd ' ' -)
+[ -z "$gone" ] || echo "mutants: line gone, to move to dv/mutants/left.tsv: $gone"
+[ -z "$untested" ] || echo "mutants: no test named: $untested"
+broken=$((broken + $(echo $gone $untested | wc -w)))
 undecided=$(cat "$work"/*.result 2>/dev/null | grep -c "^undecided" || true)
 missing=0
 for id in $ids; do
   [ -f "$work/$id.result" ] || { echo "mutant $id: no result"; missing=$((missing + 1)); }
 done
-echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $survived survived, $broken not built or not applied, $undecided not decided, $missing without a result"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived, $known known survivors, $survived survived, $broken not built, not applied or without a test, $undecided not decided, $missing without a result"
 echo "mutants: took $(($(date +%s) - begin)) s"
 echo "$((killed + equivalent + waived)) passed, $((survived + broken + undecided + missing)) failed"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$undecided" -eq 0 ] && [ "$missing" -eq 0 ]
