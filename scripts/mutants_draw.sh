@@ -10,6 +10,7 @@ allocation=dv/mutants/allocation.txt
 control_words='valid|ready|state|count|ptr|busy|marker|last|first|enable|open|start|done|abort|credit|head|tail|full|empty|fire|push|pop'
 
 [ -f "$table" ] || printf 'id\tunit\tkind\tfile\told\tnew\ttest\n' > "$table"
+[ -f "$left" ] || printf 'id\tunit\tkind\tfile\told\tnew\treason\n' > "$left"
 
 # fixed operator list, tried in this order on a drawn line
 mutate() {
@@ -62,10 +63,15 @@ while read -r unit directory control data; do
     continue
   fi
 
-  # eligible lines are statements, not declarations or comments
+  # Eligible lines are statements, not declarations or comments. A row
+  # names its line by its text, so a line that stands twice in its file is
+  # left out.
   candidates=$(grep -n -H -E '(<=|=)' "$directory"/*.sv |
     grep -v -E ':[0-9]+:\s*(//|input|output|logic|localparam|parameter|typedef|import|module)' |
-    grep -E '( == | != | && | \|\| | \+ | - | >= | > |1.b[01]|![a-z(]|~)' || true)
+    grep -E '( == | != | && | \|\| | \+ | - | >= | > |1.b[01]|![a-z(]|~)' |
+    awk '{file = $0; sub(/:.*/, "", file); text = $0; sub(/^[^:]*:[0-9]+:/, "", text)
+      name[NR] = file "\t" text; hit[NR] = $0; count[name[NR]]++}
+      END {for (i = 1; i <= NR; i++) if (count[name[i]] == 1) print hit[i]}' || true)
   for kind in control data; do
     count=$control
     pattern="$control_words"
@@ -76,13 +82,16 @@ while read -r unit directory control data; do
     fi
     [ "$count" -gt 0 ] || continue
     printf '%s\n' "$candidates" | "${select[@]}" |
-      grep -v -F -f <(tail -n +2 "$table" | cut -f5 | sed 's/^/:/') |
+      grep -v -F -f <(tail -q -n +2 "$table" "$left" | cut -f5 | sed 's/^/:/') |
       shuf -n "$count" --random-source=<(yes "$unit-$kind$round") |
       while IFS= read -r hit; do
         file=${hit%%:*}
         rest=${hit#*:}
         text=${rest#*:}
-        expression=$(mutate "$text") || continue
+        if ! expression=$(mutate "$text"); then
+          echo "draw: no operator fits $file: $text"
+          continue
+        fi
         new=$(printf '%s\n' "$text" | sed "$expression")
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" "$text" "$new" "unassigned" >> "$table"
         next_id=$((next_id + 1))
