@@ -9,21 +9,22 @@ cd "$(dirname "$0")/.."
 read -r kind first second third <<< "$1"
 case $kind in
   top)
-    if ! dv/tb/top/build.sh "$first" > build_top.log 2>&1; then
-      tail -n 20 build_top.log
+    mkdir -p build
+    if ! dv/tb/top/build.sh "$first" > build/run_one_build.log 2>&1; then
+      tail -n 20 build/run_one_build.log
       echo "BUILD FAILED"
       exit 2
     fi
     timeout 1200 "build/top/$first/Valy_top" +test="$second" +seed="$third" \
-      +verilator+rand+reset+2 +verilator+seed+"$third" > run_top.log 2>&1
+      +verilator+rand+reset+2 +verilator+seed+"$third" > build/run_one_test.log 2>&1
     status=$?
-    cat run_top.log
+    cat build/run_one_test.log
     if [ $status -eq 0 ]; then
       exit 0
     elif [ $status -eq 124 ]; then
       echo "TIMEOUT after 1200 s"
       exit 3
-    elif grep -q "^FAIL $second seed $third: " run_top.log; then
+    elif grep -q "^FAIL $second seed $third: " build/run_one_test.log; then
       exit 1
     fi
     echo "NO VERDICT: the testbench exited with $status and printed no FAIL line"
