@@ -1,8 +1,8 @@
-// Order checker bind for the level selection proof
+// Order checker bind for the level proofs
 
 bind aly_kb_level aly_kb_order_checker #(
     .LEVEL_STORES (LEVEL_STORES),
-    .RESERVE_AHEAD(1'b0),
+    .RESERVE_AHEAD(LEVEL == 0),
     .EARLY_RESERVE(EARLY_RESERVE),
     .ASSUME_INPUTS(1'b1)
 ) u_order_checker (

@@ -11,8 +11,8 @@ depth 2
 smtbmc yices
 
 [script]
-level0: read_slang --top aly_kb_seed_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_seed_level_formal.sv -G LEVEL=0
-level1: read_slang --top aly_kb_seed_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_seed_level_formal.sv
+level0: read_slang --top aly_kb_seed_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_seed_level_formal.sv aly_kb_level_order_bind.sv -G LEVEL=0
+level1: read_slang --top aly_kb_seed_level_formal aly_pkg.sv aly_kb_pkg.sv aly_ram_1r1w.sv aly_kb_level.sv aly_kb_expand.sv aly_kb_merge.sv aly_kb_order_checker.sv aly_kb_seed_level_formal.sv aly_kb_level_order_bind.sv
 prep -top aly_kb_seed_level_formal
 # Vector ids do not depend on distances or symbols, so the selection result
 # and the expansion's data are left free to keep the arithmetic out.
@@ -23,6 +23,7 @@ async2sync
 
 [files]
 aly_kb_seed_level_formal.sv
+../kb_level/aly_kb_level_order_bind.sv
 ../../../rtl/pkg/aly_pkg.sv
 ../../../rtl/kb/aly_kb_pkg.sv
 ../../../rtl/common/aly_ram_1r1w.sv
