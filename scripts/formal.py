@@ -26,6 +26,7 @@ def run_proof(sby_file, out):
     # budget as well as sby and yosys.
     command = (f"ulimit -v {MEMORY_LIMIT_KB}; exec timeout -k 10 {TIME_LIMIT} "
                f"sby -f --prefix {shlex.quote(str(work))} {shlex.quote(sby_file.name)}")
+    print(f"formal: {name} started", flush=True)
     begin = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(["bash", "-c", command], cwd=sby_file.parent,
@@ -76,7 +77,6 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, cores)) as pool:
         futures = []
         for sby_file in proofs:
-            print(f"formal: {sby_file.parent.name}/{sby_file.stem} started", flush=True)
             futures.append(pool.submit(run_proof, sby_file, out))
         for future in concurrent.futures.as_completed(futures):
             name, verdict, passed, seconds, memory_kb, log_path = future.result()
