@@ -48,6 +48,13 @@ struct BuiltJob {
   }
 };
 
+// the job's memory as the model reads it, with no read errors
+inline aly_model::MemoryRead reader_of(const BuiltJob& job) {
+  return [&job](uint32_t address) { return job.read(address); };
+}
+
+inline const aly_model::BeatError kNoErrors = [](uint32_t) { return false; };
+
 inline uint32_t round_up(uint32_t value) { return (value + 31u) & ~31u; }
 
 inline void write16(BuiltJob& job, uint32_t address, int value) {

@@ -7,20 +7,9 @@
 
 #include "aly_arith.h"
 #include "aly_norm.h"
+#include "checks.h"
 
 using namespace aly_model;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const char* name) {
-  if (condition) {
-    ++passed;
-  } else {
-    ++failed;
-  }
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name);
-}
 
 // relative error of the bit-true rsqrt against the exact value
 static double rsqrt_error(uint64_t x) {
@@ -185,6 +174,5 @@ int main() {
   check(worst_sample <= 0.5, "normalized sample within rsqrt error plus half an LSB");
   check(saturates, "double normalization is exact and large samples saturate");
 
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }

@@ -15,30 +15,15 @@
 #include "aly_job.h"
 #include "aly_model.h"
 #include "aly_model_real.h"
+#include "checks.h"
 #include "dfts_job.h"
 
 using namespace aly_model;
 using dfts_job::ChannelKind;
 using dfts_job::Shape;
 using job_builder::BuiltJob;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const std::string& name) {
-  if (condition)
-    ++passed;
-  else
-    ++failed;
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name.c_str());
-  std::fflush(stdout);
-}
-
-static MemoryRead reader_of(const BuiltJob& job) {
-  return [&job](uint32_t address) { return job.read(address); };
-}
-
-static const BeatError kNoErrors = [](uint32_t) { return false; };
+using job_builder::kNoErrors;
+using job_builder::reader_of;
 
 static std::string shape_name(const Shape& shape) {
   char text[160];
@@ -669,6 +654,5 @@ int main() {
   check_read_error(random);
   check_whitening(random);
   check_seed_rule(random);
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }

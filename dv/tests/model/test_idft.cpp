@@ -10,21 +10,10 @@
 #include <vector>
 
 #include "aly_idft.h"
+#include "checks.h"
 
 using namespace aly_model;
 using Complex = std::complex<long double>;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const std::string& name) {
-  if (condition)
-    ++passed;
-  else
-    ++failed;
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name.c_str());
-  std::fflush(stdout);
-}
 
 constexpr int64_t kFullScale = (int64_t(1) << 17) - 1;
 const double kBound = std::ldexp(1.0, -9);
@@ -390,6 +379,5 @@ int main() {
   check_tone(random);
   check_exponent(random);
   check_accuracy(random);
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }

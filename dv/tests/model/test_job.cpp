@@ -10,36 +10,20 @@
 #include "aly_detect.h"
 #include "aly_model.h"
 #include "aly_model_real.h"
+#include "checks.h"
 #include "job_builder.h"
 
 using namespace aly_model;
 using job_builder::BuiltJob;
+using job_builder::kNoErrors;
+using job_builder::reader_of;
 using job_builder::JobShape;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const std::string& name) {
-  if (condition)
-    ++passed;
-  else
-    ++failed;
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name.c_str());
-  std::fflush(stdout);
-}
-
-static MemoryRead reader_of(const BuiltJob& job) {
-  return [&job](uint32_t address) { return job.read(address); };
-}
-
-static const BeatError kNoErrors = [](uint32_t) { return false; };
 
 static unsigned record_status(const JobResult& result) { return (result.record[0] >> 16) & 7u; }
 static unsigned record_field(const JobResult& result) { return (result.record[0] >> 24) & 0xFFu; }
 
-// descriptor field codes, one failing field at a time and lowest first
-static void check_validation() {
-  const BuildConfig large;
+// parameters of the small build
+static BuildConfig small_build() {
   BuildConfig small;
   small.layers_max = 2;
   small.antennas = 4;
@@ -47,6 +31,13 @@ static void check_validation() {
   small.kbest_max = 8;
   small.prb_limit = 106;
   small.dfts = false;
+  return small;
+}
+
+// descriptor field codes, one failing field at a time and lowest first
+static void check_validation() {
+  const BuildConfig large;
+  const BuildConfig small = small_build();
 
   const std::array<uint32_t, 8> good = {0x10010200u | (1u << 12), 0x00011000u | 4u,
                                         0x1000, 0x400, 0x8000, 0x100, 0x20000, 0x40000};
@@ -181,13 +172,7 @@ static void check_high_snr(std::mt19937_64& random) {
 
 // small build: 16-byte records, two to a beat
 static void check_small_build(std::mt19937_64& random) {
-  BuildConfig small;
-  small.layers_max = 2;
-  small.antennas = 4;
-  small.engines = 1;
-  small.kbest_max = 8;
-  small.prb_limit = 106;
-  small.dfts = false;
+  const BuildConfig small = small_build();
   int errors = 0;
   size_t total = 0;
   for (int n = 0; n < 8; ++n) {
@@ -466,6 +451,5 @@ int main() {
   check_seed(random);
   check_orthogonal(random);
   check_precisions(random);
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }

@@ -12,19 +12,9 @@
 #include "aly_kb.h"
 #include "aly_kbest.h"
 #include "aly_llr.h"
+#include "checks.h"
 
 using namespace aly_model;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const std::string& name) {
-  if (condition)
-    ++passed;
-  else
-    ++failed;
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name.c_str());
-}
 
 // every child of every parent, ranked and sorted without the model's merge
 static std::vector<Candidate<int64_t>> brute_force_level(
@@ -287,6 +277,5 @@ int main() {
                                   std::to_string(tally.clipped) + " clipped LLRs)");
   }
 
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }

@@ -12,21 +12,11 @@
 #include "aly_kb.h"
 #include "aly_kbest.h"
 #include "aly_llr.h"
+#include "checks.h"
 
 using namespace aly_model;
 using Complex = std::complex<double>;
 using Matrix = std::vector<std::vector<Complex>>;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const std::string& name) {
-  if (condition)
-    ++passed;
-  else
-    ++failed;
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name.c_str());
-}
 
 struct Case {
   int antennas;
@@ -226,6 +216,5 @@ int main() {
       check(energy_visible > 0, name + " symbol energy changes the uncorrected LLRs");
   }
 
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }

@@ -12,22 +12,11 @@
 #include "aly_lin.h"
 #include "aly_mmse.h"
 #include "aly_qr.h"
+#include "checks.h"
 
 using namespace aly_model;
 using Complex = std::complex<double>;
 using Matrix = std::vector<std::vector<Complex>>;
-
-static int passed = 0;
-static int failed = 0;
-
-static void check(bool condition, const std::string& name) {
-  if (condition)
-    ++passed;
-  else
-    ++failed;
-  std::printf("%s %s\n", condition ? "PASS" : "FAIL", name.c_str());
-  std::fflush(stdout);
-}
 
 enum class Kind { kRandom, kIdentical, kSaturated, kWeak };
 
@@ -353,6 +342,5 @@ int main() {
   check_qr(random);
   check_mmse(random);
   check_lin(random);
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return summary();
 }
