@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the constant tables of the RTL.
-
-rtl/qr/aly_arith_tables_pkg.sv holds the seed tables of aly_rsqrt and aly_recip.
-rtl/idft/aly_idft_tables_pkg.sv holds the quarter-wave sine table and the
-radix plan of every DFT-spread size.
-"""
+# Constant tables of the RTL
 
 import math
 import pathlib
