@@ -19,8 +19,7 @@ failed=0
 
 # ALY_COVERAGE=1 counts lines, branches and cover points of every build. The
 # cold code that registers the points is left unoptimized, and always_comb
-# blocks are kept whole, as in dv/tb/top/build.sh. The rest is compiled at
-# -O2 as without coverage.
+# blocks are kept whole, as in dv/tb/top/build.sh.
 coverage=""
 optimize="-O2"
 make_options=""
@@ -152,10 +151,14 @@ build() {
     --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
   status=$?
 
-  # Compile the K-best model at -O1 with coverage, because at -O2 gcc spends
-  # over 3 minutes on one of its files, and the kb runs take no longer.
+  # With coverage, compile the hot code of the K-best, QR and MMSE benches at
+  # -O1, which takes a third less processor time than -O2 and leaves their
+  # runs as fast (at -O2 gcc spends over 3 minutes on one kb file). The idft
+  # and white runs lose at -O1 what their builds save, so they keep -O2.
   bench_options=$make_options
-  [ -z "$coverage" ] || [ "$bench" != kb ] || bench_options="OPT_FAST=-O1 OPT_GLOBAL=-O2"
+  case $bench in
+    kb | qr | mmse) [ -z "$coverage" ] || bench_options="OPT_FAST=-O1 OPT_GLOBAL=-O2" ;;
+  esac
 
   # ALY_REUSE names an earlier build/unit folder whose build of this bench
   # was copied into the output folder.
