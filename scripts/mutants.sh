@@ -11,10 +11,15 @@ for file in "$table" "$active" dv/run_times.tsv; do
   [ -f "$file" ] || { echo "mutants: $file not found"; exit 1; }
 done
 
+# the rows of the table, without its comment and title lines
+rows() {
+  grep -v -e '^#' -e $'^id\t' "$table" || true
+}
+
 # --lines checks that every row's line and test are in place, and runs nothing
 if [ "$work" = --lines ]; then
   failed=0
-  for id in $(tail -n +2 "$table" | cut -f1); do
+  for id in $(rows | cut -f1); do
     scripts/mutant_one.sh --check "$id" || failed=$((failed + 1))
   done
   echo "mutants: $failed rows to move or complete"
@@ -35,7 +40,7 @@ expected() {
 
 # Every mutant starts from a copy of the testbench build that make test left
 # in build/top or build/unit. A missing one is built first, without coverage.
-ids=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
+ids=$(rows | while IFS=$'\t' read -r id unit _; do
   grep -qx "$unit" "$active" && echo "$id"
 done)
 needs() {

@@ -32,9 +32,14 @@ mutate() {
   printf '%s\n' "${candidates[@]}" | shuf -n 1 --random-source=<(yes "$line")
 }
 
+# the rows of the table and of those that left it, without comment and title lines
+rows() {
+  grep -h -v -e '^#' -e $'^id\t' "$table" "$left" || true
+}
+
 # ids continue after the highest ever used, so a row that left keeps its id
 next_free_id() {
-  tail -q -n +2 "$table" "$left" | cut -f1 | sed 's/^M0*//' | sort -n | tail -n 1 |
+  rows | cut -f1 | sed 's/^M0*//' | sort -n | tail -n 1 |
     awk '{print $1 + 1} END {if (NR == 0) print 1}'
 }
 next_id=$(next_free_id)
@@ -82,7 +87,7 @@ while read -r unit directory control data; do
     fi
     [ "$count" -gt 0 ] || continue
     printf '%s\n' "$candidates" | "${select[@]}" |
-      grep -v -F -f <(tail -q -n +2 "$table" "$left" | cut -f5 | sed 's/^/:/') |
+      grep -v -F -f <(rows | cut -f5 | sed 's/^/:/') |
       shuf -n "$count" --random-source=<(yes "$unit-$kind$round") |
       while IFS= read -r hit; do
         file=${hit%%:*}
