@@ -13,13 +13,13 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$root/build/unit
 mkdir -p "$out"
 cd "$root"
+. scripts/reuse.sh
 passed=0
 failed=0
 
 # ALY_COVERAGE=1 counts lines, branches and cover points of every build. The
 # cold code that registers the points is left unoptimized, and always_comb
-# blocks are kept whole, as in dv/tb/top/build.sh. The rest is compiled at
-# -O2 as without coverage.
+# blocks are kept whole, as in dv/tb/top/build.sh.
 coverage=""
 optimize="-O2"
 make_options=""
@@ -151,28 +151,19 @@ build() {
     --Mdir "$out/$name" -o "Vtb_$name" "$@" > "$out/$name.build.log" 2>&1
   status=$?
 
-  # Compile the K-best model at -O1 with coverage, because at -O2 gcc spends
-  # over 3 minutes on one of its files, and the kb runs take no longer.
+  # With coverage, compile the hot code of the K-best, QR and MMSE benches at
+  # -O1, which takes a third less processor time than -O2 and leaves their
+  # runs as fast (at -O2 gcc spends over 3 minutes on one kb file). The idft
+  # and white runs lose at -O1 what their builds save, so they keep -O2.
   bench_options=$make_options
-  [ -z "$coverage" ] || [ "$bench" != kb ] || bench_options="OPT_FAST=-O1 OPT_GLOBAL=-O2"
+  case $bench in
+    kb | qr | mmse) [ -z "$coverage" ] || bench_options="OPT_FAST=-O1 OPT_GLOBAL=-O2" ;;
+  esac
 
   # ALY_REUSE names an earlier build/unit folder whose build of this bench
-  # was copied into the output folder. Generated files equal to its own keep
-  # their timestamps, so make recompiles only the files that changed. The
-  # makefiles are compared as in dv/tb/top/build.sh.
+  # was copied into the output folder.
   if [ $status -eq 0 ] && [ -n "${ALY_REUSE:-}" ]; then
-    header_changed=0
-    for file in "$out/$name"/*.cpp "$out/$name"/*.h "$out/$name"/*.mk; do
-      previous=$ALY_REUSE/$name/$(basename "$file")
-      if cmp -s "$file" "$previous"; then
-        touch -r "$previous" "$file"
-      elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
-        sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
-        touch -r "$previous" "$file"
-      elif [ "${file%.h}" != "$file" ]; then
-        header_changed=1
-      fi
-    done
+    keep_timestamps "$out/$name" "$ALY_REUSE/$name" "$root"
 
     # compile a full rebuild of a coverage copy at -O0, as dv/tb/top/build.sh does
     if [ $header_changed = 1 ] && [ -n "$make_options" ]; then
