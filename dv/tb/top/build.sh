@@ -56,9 +56,10 @@ if [ "${ALY_COVERAGE:-0}" = 1 ]; then
 
   # Leave the cold code unoptimized, because gcc spends over 15 minutes on
   # the one function that registers the large build's 20,000 coverage
-  # points. The rest is compiled at -O2 as without coverage.
+  # points. Compile the hot code at -O1, which halves the build against -O2
+  # and runs the tests as fast.
   optimize=""
-  make_options="OPT_FAST=-O2 OPT_GLOBAL=-O2"
+  make_options="OPT_FAST=-O1 OPT_GLOBAL=-O2"
 fi
 
 # ALY_TRACE=1 builds a testbench that can write the unit ports of the small
@@ -87,25 +88,15 @@ verilator --cc --exe --assert -DALY_ASSERT -DALY_ACTIVITY $coverage $trace \
 # is ALY_REUSE_ROOT, is compared with that root replaced by this one.
 # Otherwise every copy would compile the Verilator runtime again.
 if [ -n "${ALY_REUSE:-}" ]; then
-  header_changed=0
-  for file in "$out"/*.cpp "$out"/*.h "$out"/*.mk; do
-    previous=$ALY_REUSE/$(basename "$file")
-    if cmp -s "$file" "$previous"; then
-      touch -r "$previous" "$file"
-    elif [ -n "${ALY_REUSE_ROOT:-}" ] && [ "${file%.mk}" != "$file" ] && [ -f "$previous" ] &&
-      sed "s|$ALY_REUSE_ROOT/|$root/|g" "$previous" | cmp -s "$file" -; then
-      touch -r "$previous" "$file"
-    elif [ "${file%.h}" != "$file" ]; then
-      header_changed=1
-    fi
-  done
+  . "$root/scripts/reuse.sh"
+  keep_timestamps "$out" "$ALY_REUSE" "$root"
 
   # A fault that changes a generated header recompiles every model file, so
   # a coverage copy then compiles its hot code at -O0, which takes about a
   # fifth of the processor time of -O2 and leaves the one run short. Every
   # generated header is a dependency of both precompiled headers, so these
   # are rebuilt with the same flags, as GCC requires. The testbench and
-  # reference model objects do not include those headers and keep -O2.
+  # reference model objects do not include those headers and keep their flags.
   if [ "$header_changed" = 1 ] && [ -n "$make_options" ]; then
     echo "generated headers differ from $ALY_REUSE, model files compiled at -O0"
     make_options="OPT_FAST=-O0 OPT_GLOBAL=-O2"
