@@ -13,7 +13,7 @@ TOP_large := aly_top
 TOP_small := aly_top_small
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-.PHONY: all lint lint-format elab test coverage formal synth pnr power mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test coverage formal synth outputs pnr power mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix outputs-,$(BUILDS))
 
 all: lint elab test
 
@@ -71,6 +71,13 @@ formal:
 synth:
 	scripts/synth.sh large $(BUILD)/syn/large
 	scripts/synth.sh small $(BUILD)/syn/small
+
+# check that every output of the top comes from a flop, in the unit
+# netlists of make synth or of the synthesis folder named in NETLISTS
+outputs: $(addprefix outputs-,$(BUILDS))
+
+$(addprefix outputs-,$(BUILDS)): outputs-%:
+	scripts/output_flops.py $* $(BUILD)/outputs/$* $(or $(NETLISTS),$(BUILD)/syn/$*)
 
 # place and route and netlist reset check of every unit, both builds, outside CI
 pnr:
