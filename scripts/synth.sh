@@ -36,29 +36,6 @@ work=$(cd "$work" && pwd)
 summary=$work/summary.txt
 failed=0
 
-# count multipliers and flop bits of the elaborated unit, before mapping
-census() {
-  local top=$1 reports=$2
-  local flow=(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" ALY_BUILD="$build" ALY_TOP="$top")
-  local sources params libs args
-  sources=$(cd "$work" && "${flow[@]}" print-VERILOG_FILES | sed -n 's/^VERILOG_FILES: //p')
-  params=$(cd "$work" && "${flow[@]}" print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')
-  libs=$(cd "$work" && "${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' | tr ' ' '\n' | grep -E "SEQ|fake" | tr '\n' ' ')
-  args=""
-  set -- $params
-  while [ $# -ge 2 ]; do
-    args="$args -G $1=$2"
-    shift 2
-  done
-  yosys -q -l "$reports/census.log" -p "
-      read_liberty -lib $libs;
-      read_slang -DALY_ASAP7 -DSYNTHESIS --ignore-assertions --no-implicit-memories --keep-hierarchy --top $top $args $sources;
-      hierarchy -top $top;
-      proc; opt_clean; wreduce; opt -fast; wreduce; opt_clean;
-      json -o $reports/census.json" >/dev/null &&
-    python3 "$root/syn/census.py" "$reports/census.json" "$top" >"$reports/census.txt"
-}
-
 # find the netlist of a unit in the folders of earlier runs, where a later
 # folder wins, and copy its statistics
 earlier() {
@@ -92,7 +69,7 @@ for top in "${tops[@]}"; do
   else
     # multipliers and flop bits from a quick coarse pass
     echo "synth: $build build, top $top, census"
-    if ! census "$top" "$reports"; then
+    if ! "$root/syn/area.py" "$build" "$top" "$reports" >"$reports/census.txt"; then
       echo "synth: census FAILED for $top, see $reports/census.log"
       failed=$((failed + 1))
       continue
@@ -119,7 +96,9 @@ for top in "${tops[@]}"; do
     echo "read_verilog $results/1_2_yosys.v"
     echo "link_design $top"
     echo "read_sdc $root/syn/constraint.sdc"
+    echo "set model $work/models/$top.lib"
   } >"$script"
+  mkdir -p "$work/models"
 
   # Time data pins only, because the reset tree is not buffered before
   # placement and its recovery checks would hide the logic paths.
@@ -175,6 +154,9 @@ dict for {group entry} $worst {
   puts "path $group [format %.1f [lindex $entry 0]] from [lindex $entry 1] to [lindex $entry 2]"
   report_checks -path_delay max -from [lindex $entry 1] -to [lindex $entry 2] -format full -digits 1
 }
+
+# write the timing model that the boundary check links into the glue
+write_timing_model -library_name [current_design]_model -cell_name [current_design] $model
 TCL
 
   # time it with OpenSTA
@@ -209,8 +191,8 @@ TCL
   echo "synth: report in $reports/timing_wc.txt"
 done
 
-# Synthesize the glue of the top with every unit as a black box, then add
-# up the port figures of the units along every connection.
+# Synthesize the glue of the top with every unit as a black box, time it
+# with the unit models linked in and check that its outputs come from flops.
 if [ $# -eq 0 ]; then
   top=aly_top
   [ "$build" = large ] || top=aly_top_small
@@ -224,7 +206,11 @@ if [ $# -eq 0 ]; then
     failed=$((failed + 1))
   fi
   echo "synth: unit boundaries, report in $work/boundary.txt"
-  if ! "$root/scripts/boundary.py" "$build" "$work/boundary" "$work" ${ALY_NETLISTS:-} | tee "$work/boundary.txt"; then
+  if ! "$root/scripts/boundary.py" "$build" "$work/boundary" ${ALY_NETLISTS:-} "$work" | tee "$work/boundary.txt"; then
+    failed=$((failed + 1))
+  fi
+  echo "synth: outputs of $top, report in $work/outputs.txt"
+  if ! "$root/scripts/output_flops.py" "$build" "$work/outputs" ${ALY_NETLISTS:-} "$work" | tee "$work/outputs.txt"; then
     failed=$((failed + 1))
   fi
 fi
