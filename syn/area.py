@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Census and generic-gate area of a unit
 
+import hashlib
 import json
 import os
 import re
@@ -41,7 +42,8 @@ def main():
               f"read_slang -DALY_ASAP7 -DSYNTHESIS --ignore-assertions --no-implicit-memories --keep-hierarchy "
               f"--top {top} {overrides} {' '.join(sources)}; hierarchy -top {top}; "
               f"proc; opt_clean; wreduce; opt -fast; wreduce; opt_clean; "
-              f"tee -q -o {out}/census.json stat -json -width -top {top}")
+              f"tee -q -o {out}/census.json stat -json -width -top {top}; "
+              f"attrmap -remove src; write_json {out}/elaborated.json")
     if generic:
         script += f"; synth -top {top} -noabc; tee -q -o {out}/generic.txt stat -top {top}"
     log = out / ("generic.log" if generic else "census.log")
@@ -57,6 +59,13 @@ def main():
     print(f"census: {top}, {sum(multipliers.values())} multipliers, {flops} flop bits")
     for kind, count in sorted(multipliers.items(), key=lambda item: int(item[0].split("_")[1])):
         print(f"  {count} multipliers of {kind.split('_')[1]} output bits")
+
+    # Hash the elaborated unit without source locations, which move with
+    # every edit, so you can see which netlists a change leaves valid.
+    design = json.loads((out / "elaborated.json").read_text())["modules"]
+    text = json.dumps(design, sort_keys=True, separators=(",", ":"))
+    print(f"digest: {build} {top} {hashlib.sha256(text.encode()).hexdigest()[:16]}")
+    (out / "elaborated.json").unlink()
 
     # list the generic cells of every instance with its submodules
     if generic:
