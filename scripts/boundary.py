@@ -86,7 +86,7 @@ foreach group $groups {
   set worst [expr {[llength $paths] ? [format %%.1f [get_property [lindex $paths 0] slack]] : "none"}]
   puts $report "group $group limit $limit worst $worst endpoints [llength $paths] failing $failing"
 
-  # worst path into every port or register of a receiving instance
+  # list the worst path into every port or register of a receiving instance
   set seen [dict create]
   foreach path $paths {
     set end [get_full_name [get_property $path endpoint]]
