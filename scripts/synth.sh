@@ -79,7 +79,8 @@ for top in "${tops[@]}"; do
 
     # run the stock flow up to the synthesized database
     echo "synth: $build build, top $top, log in $work/synth_$top.log"
-    if ! (cd "$work" && ulimit -v 12000000 && "${flow[@]}" synth) >"$work/synth_$top.log" 2>&1; then
+    # Cap the flow at 12 GB, or keep a lower limit that the caller set.
+    if ! (cd "$work" && { ulimit -v 12000000 2>/dev/null || true; } && "${flow[@]}" synth) >"$work/synth_$top.log" 2>&1; then
       echo "synth: flow FAILED for $top"
       tail -20 "$work/synth_$top.log"
       failed=$((failed + 1))
@@ -197,7 +198,7 @@ if [ $# -eq 0 ]; then
   top=aly_top
   [ "$build" = large ] || top=aly_top_small
   echo "synth: $build build, glue of $top, log in $work/synth_${top}_glue.log"
-  if (cd "$work" && ulimit -v 12000000 && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  if (cd "$work" && { ulimit -v 12000000 2>/dev/null || true; } && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     ALY_BUILD="$build" ALY_TOP="$top" ALY_BLACKBOXES="${units[*]}" \
     "results/asap7/${build}_${top}_glue/base/1_2_yosys.v") >"$work/synth_${top}_glue.log" 2>&1; then
     grep -E "cells$" "$work/reports/asap7/${build}_${top}_glue/base/synth_stat.txt" | head -1
