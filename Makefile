@@ -67,7 +67,7 @@ formal:
 	scripts/formal.py $(BUILD)/formal $(PROOFS)
 
 # full-size synthesis and slow-corner timing of every unit and of the
-# boundaries between units, outside CI
+# boundaries between units, and the output check, outside CI
 synth:
 	scripts/synth.sh large $(BUILD)/syn/large
 	scripts/synth.sh small $(BUILD)/syn/small
