@@ -49,7 +49,7 @@ def dump_blocks(path):
             blocks[port] = {"cells": [], "inputs": []}
         elif port and fields[:1] == ["cell"] and len(fields) == 3:
             blocks[port]["cells"].append(fields[1].lstrip("\\"))
-        elif port and fields[:2] == ["wire", "input"] or port and fields[:3] == ["wire", "width"] and "input" in fields:
+        elif port and fields[:1] == ["wire"] and "input" in fields[1:-1]:
             blocks[port]["inputs"].append(fields[-1].lstrip("\\"))
     return blocks
 
