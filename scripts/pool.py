@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 # Shared job slots for builds and runs
 
-import argparse
 import os
 import pathlib
-import select
 import signal
 import subprocess
 import sys
@@ -51,15 +49,13 @@ def last_line(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(
-        description="Run the jobs listed on stdin (name, jobs it waits for, comma-separated, "
-                    "or -, expected seconds, slots it holds, command, tab-separated), longest "
-                    "first, in JOBS slots that the makes they start share through a jobserver")
-    parser.add_argument("jobs", type=int)
-    parser.add_argument("logs")
-    args = parser.parse_args()
-    slots = max(1, args.jobs)
-    logs = pathlib.Path(args.logs)
+    # Each line of stdin names a job, the jobs it waits for (comma-separated,
+    # or -), its expected seconds, the slots it holds and its command.
+    if len(sys.argv) != 3 or not sys.argv[1].isdigit():
+        print("usage: pool.py <slots> <log folder> < jobs.tsv")
+        return 2
+    slots = max(1, int(sys.argv[1]))
+    logs = pathlib.Path(sys.argv[2])
     logs.mkdir(parents=True, exist_ok=True)
     jobs = read_jobs(sys.stdin)
     if not jobs:
@@ -113,7 +109,6 @@ def main():
         # start the longest ready job for every free token
         ready = sorted((job for job in waiting if all(other in finished for other in job.after)),
                        key=lambda job: (-job.seconds, job.order))
-        short = False
         for job in ready:
             width = min(job.width, slots)
             try:
@@ -122,7 +117,6 @@ def main():
                 break
             if len(token) < width:
                 os.write(tokens, token)
-                short = True
                 break
             job.token = token
             job.begin = time.monotonic()
@@ -147,19 +141,13 @@ def main():
                 return 1
             continue
 
-        # Wait for a job to end, or for a token if a ready job needs one. A
-        # job that needs more tokens than are free polls, because the FIFO
-        # stays readable.
-        if not short and any(job in waiting for job in ready):
-            select.select([tokens], [], [], 0.2)
-        else:
-            time.sleep(0.2)
+        # poll for a job that ended
+        time.sleep(0.2)
         for job in list(running):
             pid, status, usage = os.wait4(job.process.pid, os.WNOHANG)
             if pid == 0:
                 continue
             status = os.waitstatus_to_exitcode(status)
-            job.process.returncode = status
             seconds = time.monotonic() - job.begin
             processor = usage.ru_utime + usage.ru_stime
             running.remove(job)
