@@ -16,19 +16,26 @@ GLUE_TCL = """
 foreach lib {%(libs)s} { read_liberty $lib }
 read_verilog %(netlist)s
 link_design %(top)s
-read_sdc %(sdc)s
-set sta_recovery_removal_checks_enabled 0
 
-# The gated clocks leave aly_pm through a clock-gate arc, which OpenSTA does
-# not propagate a clock through, so each one is declared on the pin.
+# Clock every unit from the root clock net. The gated clocks leave aly_pm
+# through a clock-gate arc, which OpenSTA does not propagate a clock
+# through, and the SDC has their trees balanced with the root clock when
+# aly_top is built, so the units see the same edge with the same
+# uncertainty.
 foreach cell [get_cells -filter "ref_name == aly_pm" *] {
   foreach pin [get_pins -quiet [get_full_name $cell]/unit_clk*] {
     set net [get_nets -quiet -of_objects $pin]
-    if {$net ne "" && [llength [get_pins -quiet -of_objects $net -filter "direction == input"]] > 0} {
-      create_generated_clock -combinational -source [get_ports clk] -name [get_full_name $pin] $pin
+    if {$net eq ""} {
+      continue
+    }
+    foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      disconnect_pin [get_full_name $net] $load
+      connect_pin clk $load
     }
   }
 }
+read_sdc %(sdc)s
+set sta_recovery_removal_checks_enabled 0
 
 # Leave the paths through the rst_n pins of the units to the unit checks,
 # which give the reset tree its budget. The tree is built at placement, and

@@ -219,6 +219,6 @@ fi
 echo "synth: summary in $summary"
 cat "$summary" 2>/dev/null
 if [ "$failed" -ne 0 ]; then
-  echo "synth: $failed tops FAILED"
+  echo "synth: $failed tops or checks FAILED"
   exit 1
 fi
