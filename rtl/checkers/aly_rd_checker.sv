@@ -185,9 +185,9 @@ module aly_rd_checker
   assert property (@(posedge clk) disable iff (!rst_n) cfg_rd_start_ready |-> gate_open)
   else $error("aly_rd: start ready while the gate is closed");
 
-  a_rready_gated :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |-> gate_open)
-  else $error("aly_rd: RREADY while the gate is closed");
+  a_rbeat_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> gate_open)
+  else $error("aly_rd: read beat while the gate is closed");
 
   a_busy_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -346,7 +346,6 @@ module aly_rd
   aly_rd_fetch u_fetch (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .gate_open               (gate_open),
       .abort                   (cfg_rd_abort),
       .stage_clear             (stage_clear),
       .chan_fetch_valid        (chan_fetch_valid),

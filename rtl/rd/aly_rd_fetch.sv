@@ -13,7 +13,6 @@ module aly_rd_fetch
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      gate_open,
     input  logic                      abort,
     input  logic                      stage_clear,
     // channel cursor
@@ -81,7 +80,7 @@ module aly_rd_fetch
   logic ready_q;
   logic ar_valid_q;
   addr_t ar_addr_q;
-  logic [BURST_LEN_W-1:0] ar_len_q;
+  logic [AXI_LEN_W-1:0] ar_len_q;
   logic can_pick;
   logic chan_fits;
   logic re_fits;
@@ -146,13 +145,13 @@ module aly_rd_fetch
   always_ff @(posedge clk) begin
     if (fetch_chan_pick || fetch_re_pick) begin
       ar_addr_q <= fetch_chan_pick ? chan_fetch_addr : re_fetch_addr;
-      ar_len_q  <= pick_len;
+      ar_len_q  <= AXI_LEN_W'(pick_len - 1'b1);
     end
   end
 
   assign m_axi_arid = AXI_RD_ID;
   assign m_axi_araddr = ar_addr_q;
-  assign m_axi_arlen = AXI_LEN_W'(ar_len_q - 1'b1);
+  assign m_axi_arlen = ar_len_q;
   assign m_axi_arsize = AXI_SIZE_32B;
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arlock = 1'b0;
@@ -177,7 +176,9 @@ module aly_rd_fetch
       .count    (burst_count)
   );
 
-  assign m_axi_rready = ready_q && gate_open;
+  // Drive RREADY from its flop alone. The gate closes only while no burst
+  // is outstanding, so no beat can arrive while it is closed.
+  assign m_axi_rready = ready_q;
   assign beat_taken = m_axi_rvalid && m_axi_rready && burst_head_valid;
   assign burst_done = beat_taken && m_axi_rlast;
 
