@@ -1,6 +1,7 @@
 rtl/checkers/aly_activity_counter.sv
 rtl/checkers/aly_cfg_checker.sv
 rtl/checkers/aly_fifo_checker.sv
+rtl/checkers/aly_skid_checker.sv
 rtl/checkers/aly_idft_checker.sv
 rtl/checkers/aly_kb_array_checker.sv
 rtl/checkers/aly_kb_checker.sv

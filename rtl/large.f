@@ -10,6 +10,7 @@ rtl/idft/aly_idft_pkg.sv
 rtl/common/aly_clock_gate.sv
 rtl/common/aly_fifo.sv
 rtl/common/aly_fifo_ram.sv
+rtl/common/aly_skid.sv
 rtl/common/aly_ram_1p.sv
 rtl/common/aly_ram_1r1w.sv
 rtl/common/aly_reset_sync.sv

@@ -31,6 +31,22 @@ bind aly_fifo_ram aly_fifo_checker #(
     .count    (count)
 );
 
+bind aly_skid aly_skid_checker #(
+    .WIDTH(WIDTH)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_open      (in_open),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_data      (in_data),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_data     (out_data),
+    .head_valid_q (head_valid_q),
+    .spare_valid_q(spare_valid_q)
+);
+
 bind aly_stream_fork aly_stream_fork_checker #(
     .WIDTH(WIDTH)
 ) u_checker (

@@ -18,6 +18,7 @@ module aly_wr_checker
     input logic clk,
     input logic rst_n,
     input logic gate_open,
+    input logic busy,
     input job_t [NUM_CTX-1:0] cfg_all_job,
     input logic llr_wr_valid,
     input logic llr_wr_ready,
@@ -340,13 +341,15 @@ module aly_wr_checker
       aw_count_q - b_count_q <= COUNT_W'(AXI_BURST_MAX))
   else $error("aly_wr: more than 16 writes outstanding");
 
-  a_bready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready |-> gate_open)
-  else $error("aly_wr: BREADY while the gate is closed");
+  // BREADY has no gate term, so a response must come only while busy holds
+  // the gate open.
+  a_response_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> busy)
+  else $error("aly_wr: write response while not busy");
 
   a_bready_open :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && gate_open |-> m_axi_bready)
-  else $error("aly_wr: BREADY low with the gate open");
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready)
+  else $error("aly_wr: BREADY low out of reset");
 
   a_ready_gated :
   assert property (@(posedge clk) disable iff (!rst_n) llr_wr_ready |-> gate_open)

@@ -40,6 +40,11 @@ module aly_wr
     output done_t                      wr_cfg_done
 );
 
+  logic skid_demap_valid;
+  logic skid_demap_ready;
+  llr_item_t skid_demap_item;
+  logic skid_open;
+  logic busy_next;
   logic demap_pack_valid;
   logic demap_pack_ready;
   demap_t demap_pack_item;
@@ -87,6 +92,24 @@ module aly_wr
   logic issue_busy;
   logic wdata_busy;
 
+  // The input ready is a flop, so it may rise only while the unit keeps its
+  // gate open through the next edge: an offered item or busy does that.
+  assign skid_open = gate_open && (llr_wr_valid || busy);
+
+  aly_skid #(
+      .WIDTH($bits(llr_item_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_open  (skid_open),
+      .in_valid (llr_wr_valid),
+      .in_ready (llr_wr_ready),
+      .in_data  (llr_wr_item),
+      .out_valid(skid_demap_valid),
+      .out_ready(skid_demap_ready),
+      .out_data (skid_demap_item)
+  );
+
   aly_wr_demap #(
       .NUM_LAYERS(NUM_LAYERS)
   ) u_demap (
@@ -94,9 +117,9 @@ module aly_wr
       .rst_n           (rst_n),
       .gate_open       (gate_open),
       .cfg_all_job     (cfg_all_job),
-      .llr_wr_valid    (llr_wr_valid),
-      .llr_wr_ready    (llr_wr_ready),
-      .llr_wr_item     (llr_wr_item),
+      .llr_wr_valid    (skid_demap_valid),
+      .llr_wr_ready    (skid_demap_ready),
+      .llr_wr_item     (skid_demap_item),
       .demap_pack_valid(demap_pack_valid),
       .demap_pack_ready(demap_pack_ready),
       .demap_pack_item (demap_pack_item)
@@ -255,7 +278,6 @@ module aly_wr
   aly_wr_issue u_issue (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .gate_open                  (gate_open),
       .cfg_all_job                (cfg_all_job),
       .cfg_wr_comp_base           (cfg_wr_comp_base),
       .cfg_wr_comp_slot           (cfg_wr_comp_slot),
@@ -311,7 +333,18 @@ module aly_wr
       .busy                       (wdata_busy)
   );
 
-  assign busy = demap_pack_valid || |pack_holding || burst_fifo_count[0] != '0 ||
-      burst_fifo_count[1] != '0 || job_fifo_count != '0 || issue_busy || wdata_busy;
+  // Register busy. An offered item sets it too, so it covers the cycle in
+  // which a taken item is not yet counted.
+  assign busy_next = llr_wr_valid || skid_demap_valid || demap_pack_valid || |pack_holding ||
+      burst_fifo_count[0] != '0 || burst_fifo_count[1] != '0 || job_fifo_count != '0 ||
+      issue_busy || wdata_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+    end else if (busy_next != busy) begin
+      busy <= busy_next;
+    end
+  end
 
 endmodule

@@ -6,7 +6,6 @@ module aly_wr_issue
 (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  logic                          gate_open,
     input  job_t        [    NUM_CTX-1:0] cfg_all_job,
     input  addr_t                         cfg_wr_comp_base,
     input  logic        [ RING_IDX_W-1:0] cfg_wr_comp_slot,
@@ -295,7 +294,9 @@ module aly_wr_issue
       .count    (tag_count)
   );
 
-  // keep BREADY low in reset
+  // Keep BREADY low in reset and a flop after it. A response comes only for
+  // an outstanding write, which holds busy and so the gate open, so BREADY
+  // takes no gate term.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
@@ -305,7 +306,7 @@ module aly_wr_issue
   end
 
   // take write responses
-  assign m_axi_bready = gate_open && live_q;
+  assign m_axi_bready = live_q;
   assign b_take = m_axi_bvalid && m_axi_bready && tag_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
