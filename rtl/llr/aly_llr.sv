@@ -167,6 +167,11 @@ module aly_llr
     return diff[DIFF_W-1] ? -CLAMP_MAX : CLAMP_MAX;
   endfunction
 
+  logic skid_open;
+  logic skid_issue_valid;
+  logic skid_issue_ready;
+  list_item_t skid_issue_item;
+  logic busy_next;
   logic live_q;
   logic advance;
   logic gate_issue;
@@ -247,6 +252,24 @@ module aly_llr
   logic [$clog2(BYPASS_DEPTH+1)-1:0] bypass_count;
   llr_t [LAYERS_MAX-1:0][QM_MAX-1:0] out_llr;
 
+  // The input ready is a flop, so it may rise only while the unit keeps its
+  // gate open through the next edge: an offered item or busy does that.
+  assign skid_open = gate_open && (array_llr_valid || busy);
+
+  aly_skid #(
+      .WIDTH($bits(list_item_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_open  (skid_open),
+      .in_valid (array_llr_valid),
+      .in_ready (array_llr_ready),
+      .in_data  (array_llr_item),
+      .out_valid(skid_issue_valid),
+      .out_ready(skid_issue_ready),
+      .out_data (skid_issue_item)
+  );
+
   assign advance = !llr_wr_valid || llr_wr_ready;
   assign gate_issue = gate_open && live_q && advance;
 
@@ -264,7 +287,7 @@ module aly_llr
     chunk_last = '0;
     for (int c = 1; c < CHUNKS; c++) begin
       for (int j = 0; j < LANES; j++) begin
-        if (lane_entry(c, j) < LIST_MAX - 1 && array_llr_item.entry[lane_entry(c, j)].valid) begin
+        if (lane_entry(c, j) < LIST_MAX - 1 && skid_issue_item.entry[lane_entry(c, j)].valid) begin
           chunk_last = CHUNK_W'(c);
         end
       end
@@ -278,8 +301,8 @@ module aly_llr
       chunk_lane_valid[j] = 1'b0;
       for (int c = 0; c < CHUNKS; c++) begin
         if (chunk_q == CHUNK_W'(c) && lane_entry(c, j) < LIST_MAX) begin
-          chunk_entry[j] = array_llr_item.entry[lane_entry(c, j)];
-          chunk_lane_valid[j] = array_llr_item.entry[lane_entry(c, j)].valid;
+          chunk_entry[j] = skid_issue_item.entry[lane_entry(c, j)];
+          chunk_lane_valid[j] = skid_issue_item.entry[lane_entry(c, j)].valid;
         end
       end
     end
@@ -288,11 +311,11 @@ module aly_llr
   // map tree levels to modulations
   always_comb begin
     for (int level = 0; level < LEVELS_MAX; level++) begin
-      in_level_used[level] = (level / 2) < int'(array_llr_item.layers) && (level / 2) < NUM_LAYERS;
-      in_level_mod[level]  = MOD_QPSK;
+      in_level_used[level] = (level / 2) < int'(skid_issue_item.layers) && (level / 2) < NUM_LAYERS;
+      in_level_mod[level] = MOD_QPSK;
       for (int p = 0; p < LAYERS_MAX; p++) begin
-        if (p + level / 2 + 1 == int'(array_llr_item.layers)) begin
-          in_level_mod[level] = array_llr_item.mod_sorted[p];
+        if (p + level / 2 + 1 == int'(skid_issue_item.layers)) begin
+          in_level_mod[level] = skid_issue_item.mod_sorted[p];
         end
       end
     end
@@ -313,10 +336,10 @@ module aly_llr
   end
 
   // issue one chunk per cycle
-  assign in_pass = array_llr_item.hdr.marker || array_llr_item.bypass;
+  assign in_pass = skid_issue_item.hdr.marker || skid_issue_item.bypass;
   assign in_final = in_pass || chunk_q == chunk_last;
-  assign array_llr_ready = gate_issue && in_final;
-  assign issue = array_llr_valid && gate_issue;
+  assign skid_issue_ready = gate_issue && in_final;
+  assign issue = skid_issue_valid && gate_issue;
   assign issue_list = issue && !in_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,12 +379,12 @@ module aly_llr
       last_s1  <= in_final;
     end
     if (issue && chunk_q == '0) begin
-      meta_s1.hdr <= array_llr_item.hdr;
-      meta_s1.subcarrier <= array_llr_item.subcarrier;
-      meta_s1.bypass <= array_llr_item.bypass;
-      meta_s1.layers <= array_llr_item.layers;
-      meta_s1.perm <= array_llr_item.perm;
-      meta_s1.mod_sorted <= array_llr_item.mod_sorted;
+      meta_s1.hdr <= skid_issue_item.hdr;
+      meta_s1.subcarrier <= skid_issue_item.subcarrier;
+      meta_s1.bypass <= skid_issue_item.bypass;
+      meta_s1.layers <= skid_issue_item.layers;
+      meta_s1.perm <= skid_issue_item.perm;
+      meta_s1.mod_sorted <= skid_issue_item.mod_sorted;
     end
     if (issue_list) begin
       lane_ok_s1 <= chunk_lane_valid;
@@ -558,7 +581,7 @@ module aly_llr
   end
 
   // park bypass LLRs beside the pipeline
-  assign bypass_push = issue && array_llr_item.bypass && !array_llr_item.hdr.marker;
+  assign bypass_push = issue && skid_issue_item.bypass && !skid_issue_item.hdr.marker;
   assign bypass_pop  = advance && valid_s6 && meta_s6.bypass && !meta_s6.hdr.marker;
 
   aly_fifo #(
@@ -569,7 +592,7 @@ module aly_llr
       .rst_n    (rst_n),
       .in_valid (bypass_push),
       .in_ready (bypass_ready),
-      .in_data  (array_llr_item.llr),
+      .in_data  (skid_issue_item.llr),
       .out_valid(bypass_valid),
       .out_ready(bypass_pop),
       .out_data (bypass_llr),
@@ -598,7 +621,18 @@ module aly_llr
     end
   end
 
-  assign busy = chunk_q != '0 || valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 ||
-      valid_s6 || llr_wr_valid || bypass_count != '0;
+  // Register busy. An offered item sets it too, so it covers the cycle in
+  // which a taken item is not yet counted.
+  assign busy_next = array_llr_valid || skid_issue_valid || chunk_q != '0 || valid_s1 ||
+      valid_s2 || valid_s3 || valid_s4 || valid_s5 || valid_s6 || llr_wr_valid ||
+      bypass_count != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+    end else if (busy_next != busy) begin
+      busy <= busy_next;
+    end
+  end
 
 endmodule
