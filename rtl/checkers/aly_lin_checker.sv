@@ -57,7 +57,11 @@ module aly_lin_checker
   endfunction
 
   a_in_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) mmse_lin_ready |-> gate_open)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && mmse_lin_ready |-> $past(
+      gate_open
+  ))
   else $error("aly_lin: input ready while the gate is closed");
 
   a_reset_closed :

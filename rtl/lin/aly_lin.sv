@@ -145,7 +145,6 @@ module aly_lin
   mod_e [LAYERS_MAX-1:0] in_modulation;
   logic [LAYERS_MAX-1:0] in_lanes;
   mod_e [LAYERS_MAX-1:0] in_lane_modulation;
-  logic credit_ok;
   logic accept;
   logic [INFLIGHT_W-1:0] inflight;
   logic [COUNT_W-1:0] out_count;
@@ -182,8 +181,13 @@ module aly_lin
   z_t [LAYERS_MAX-1:0][DIM_BITS-1:0] z_s4_q;
   product_t [LAYERS_MAX-1:0][DIM_BITS-1:0] product_s5_q;
   llr_t [LAYERS_MAX-1:0][DIM_BITS-1:0] llr_re_s6_q;
-  logic split_q;
-  logic alive_q;
+  logic ready_q;
+  logic credit_next;
+  logic fifo_skid_valid;
+  logic fifo_skid_ready;
+  lin_item_t fifo_skid_item;
+  logic fifo_pop;
+  logic busy_next;
 
   function automatic lane_tag_t lane_tag(logic valid, logic linear, logic [LAYERS_MAX-1:0] lanes,
                                          mod_e [LAYERS_MAX-1:0] modulation);
@@ -237,21 +241,22 @@ module aly_lin
     end
   end
 
-  assign credit_ok = (32'(out_count) + 32'(inflight)) < OUT_DEPTH;
-  // A multi-layer linear item holds the LLR lanes for two cycles, every
-  // other item for one. The gate is open during reset, so the input also
-  // waits for the first edge after reset.
+  // The input ready is a flop, loaded with the credit after this edge. It may
+  // rise only while the unit keeps its gate open through the next edge, which
+  // an offered item or busy does. A multi-layer linear item holds the LLR
+  // lanes for two cycles, every other item for one.
+  assign fifo_pop = fifo_skid_valid && fifo_skid_ready;
+  assign credit_next = (32'(out_count) + 32'(inflight) + 32'(accept) - 32'(fifo_pop)) < OUT_DEPTH;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_q <= 1'b0;
-      alive_q <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
-      split_q <= accept && in_split;
-      alive_q <= 1'b1;
+      ready_q <= gate_open && (mmse_lin_valid || busy) && credit_next && !(accept && in_split);
     end
   end
 
-  assign mmse_lin_ready = gate_open && alive_q && credit_ok && !split_q;
+  assign mmse_lin_ready = ready_q;
   assign accept = mmse_lin_valid && mmse_lin_ready;
 
   // item tags
@@ -523,12 +528,37 @@ module aly_lin
       .in_valid (tag_q[STAGES-1].valid),
       .in_ready (out_ready),
       .in_data  (out_item),
-      .out_valid(lin_disp_valid),
-      .out_ready(lin_disp_ready),
-      .out_data (lin_disp_item),
+      .out_valid(fifo_skid_valid),
+      .out_ready(fifo_skid_ready),
+      .out_data (fifo_skid_item),
       .count    (out_count)
   );
 
-  assign busy = (inflight != '0) || (out_count != '0);
+  // register the output
+  aly_skid #(
+      .WIDTH($bits(lin_item_t))
+  ) u_out_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_open  (1'b1),
+      .in_valid (fifo_skid_valid),
+      .in_ready (fifo_skid_ready),
+      .in_data  (fifo_skid_item),
+      .out_valid(lin_disp_valid),
+      .out_ready(lin_disp_ready),
+      .out_data (lin_disp_item)
+  );
+
+  // Register busy. An offered item sets it too, so it covers the cycle in
+  // which a taken item is not yet counted.
+  assign busy_next = mmse_lin_valid || (inflight != '0) || (out_count != '0) || lin_disp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+    end else if (busy_next != busy) begin
+      busy <= busy_next;
+    end
+  end
 
 endmodule
