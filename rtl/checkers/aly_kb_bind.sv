@@ -102,7 +102,7 @@ bind aly_kb_array aly_kb_array_checker #(
     .disp_kb_ready   (disp_kb_ready),
     .disp_kb_vector  (disp_kb_vector),
     .take            (u_collect.take),
-    .order           (disp_coll_order),
+    .order           (u_collect.skid_coll_order),
     .list            (u_collect.list),
     .order_head_room (u_dispatch.u_order.head_ready || !u_dispatch.u_order.read_pending_q)
 );
