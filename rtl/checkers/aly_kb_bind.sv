@@ -87,9 +87,9 @@ bind aly_kb_array aly_kb_array_checker #(
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .qr_disp_valid   (qr_disp_valid),
-    .qr_disp_ready   (qr_disp_ready),
-    .qr_disp_item    (qr_disp_item),
+    .qr_disp_valid   (u_dispatch.skid_pair_valid),
+    .qr_disp_ready   (u_dispatch.skid_pair_ready),
+    .qr_disp_item    (u_dispatch.skid_pair_item),
     .lin_disp_valid  (lin_disp_valid),
     .lin_disp_ready  (lin_disp_ready),
     .lin_disp_item   (lin_disp_item),

@@ -67,22 +67,42 @@ module aly_kb_dispatch
       .count    ()
   );
 
+  // Take the rotated item through a skid buffer, so the ready to aly_qr is a
+  // flop and not decoded from the item.
+  logic skid_pair_valid;
+  logic skid_pair_ready;
+  rot_item_t skid_pair_item;
+
+  aly_skid #(
+      .WIDTH($bits(rot_item_t))
+  ) u_qr_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_open  (1'b1),
+      .in_valid (qr_disp_valid),
+      .in_ready (qr_disp_ready),
+      .in_data  (qr_disp_item),
+      .out_valid(skid_pair_valid),
+      .out_ready(skid_pair_ready),
+      .out_data (skid_pair_item)
+  );
+
   // decode the joined pair
   job_t job;
   kb_order_t order;
   kb_vector_t vector;
 
   always_comb begin
-    job = cfg_all_job[qr_disp_item.hdr.ctx];
+    job = cfg_all_job[skid_pair_item.hdr.ctx];
     order = '0;
-    order.hdr = qr_disp_item.hdr;
-    order.subcarrier = qr_disp_item.subcarrier;
+    order.hdr = skid_pair_item.hdr;
+    order.subcarrier = skid_pair_item.subcarrier;
     order.layers = job.layers;
-    order.perm = qr_disp_item.perm;
+    order.perm = skid_pair_item.perm;
     for (int unsigned position = 0; position < LAYERS_MAX; position++) begin
-      order.mod_sorted[position] = layer_mod(job, qr_disp_item.perm[position]);
+      order.mod_sorted[position] = layer_mod(job, skid_pair_item.perm[position]);
     end
-    if (qr_disp_item.hdr.marker) begin
+    if (skid_pair_item.hdr.marker) begin
       order.route = ROUTE_MARKER;
     end else if (job.det_linear || job.layers == layer_count_t'(1)) begin
       order.route = ROUTE_BYPASS;
@@ -91,20 +111,20 @@ module aly_kb_dispatch
     end
 
     vector = '0;
-    vector.ctx = qr_disp_item.hdr.ctx;
+    vector.ctx = skid_pair_item.hdr.ctx;
     vector.kbest = job.kbest;
     vector.layers = job.layers;
     vector.mod_sorted = order.mod_sorted;
-    vector.y_rot = qr_disp_item.y_rot;
-    vector.r_diag = qr_disp_item.r_diag;
-    vector.r_diag_inv = qr_disp_item.r_diag_inv;
-    vector.r_off = qr_disp_item.r_off;
+    vector.y_rot = skid_pair_item.y_rot;
+    vector.r_diag = skid_pair_item.r_diag;
+    vector.r_diag_inv = skid_pair_item.r_diag_inv;
+    vector.r_off = skid_pair_item.r_off;
     vector.seed_valid = job.seed_en;
     for (int unsigned level = 0; level < LEVELS_MAX; level++) begin
       layer_t position;
       layer_t layer;
       position = layer_t'(32'(job.layers) - 1 - level / 2);
-      layer = qr_disp_item.perm[position];
+      layer = skid_pair_item.perm[position];
       if (job.seed_en && level < 2 * 32'(job.layers)) begin
         vector.seed[level] = (level % 2 == 0) ? lin_item.seed_re[layer] : lin_item.seed_im[layer];
       end
@@ -136,9 +156,9 @@ module aly_kb_dispatch
     endcase
   end
 
-  assign take_pair = qr_disp_valid && lin_valid && order_ready && dest_ready;
-  assign qr_disp_ready = lin_valid && order_ready && dest_ready;
-  assign lin_ready = qr_disp_valid && order_ready && dest_ready;
+  assign take_pair = skid_pair_valid && lin_valid && order_ready && dest_ready;
+  assign skid_pair_ready = lin_valid && order_ready && dest_ready;
+  assign lin_ready = skid_pair_valid && order_ready && dest_ready;
 
   always_comb begin
     order_record = order;
