@@ -58,35 +58,16 @@ set_output_delay -min $output_min -clock clk {*}$reference $timed_outputs
 # connection, and its two delays add up to the period.
 set port_budgets {}
 
-# The ready from aly_wr passes aly_llr and the collector without a flop on
-# its way to the engines and the dispatcher, the dispatcher decodes its
-# ready to aly_qr from the offered item, and the readies of aly_rd and
-# aly_lin are decoded from several flops, as is the ready of each engine to
-# the dispatcher. Every driver of these readies therefore gets more than
-# 500 ps.
+# The engines decode their vector ready from several flops, and aly_rd its
+# start ready, and each receiver only pops a FIFO or loads flops with it.
+# Every other ready of aly_wr, aly_llr, aly_lin and the K-best array comes
+# from a flop or a skid buffer, so no ready crosses more than one unit
+# boundary without a flop.
 lappend port_budgets {*}{
-  aly_wr llr_wr_ready output 2100
-  aly_llr llr_wr_ready input 900
-  aly_llr array_llr_ready output 1800
-  aly_kb_collect array_llr_ready input 1200
-  aly_kb_array array_llr_ready input 1200
-  aly_kb_collect kb_coll_ready output 1300
-  aly_kb kb_coll_ready input 1700
-  aly_kb_collect disp_coll_order_ready output 1300
-  aly_kb_dispatch disp_coll_order_ready input 1700
-  aly_kb_collect disp_coll_bypass_ready output 1300
-  aly_kb_dispatch disp_coll_bypass_ready input 1700
   aly_kb disp_kb_ready output 2200
   aly_kb_dispatch disp_kb_ready* input 800
-  aly_kb_dispatch qr_disp_ready output 1700
-  aly_kb_array qr_disp_ready output 1700
-  aly_qr qr_disp_ready input 1300
-  aly_pm qr_disp_ready input 1300
   aly_rd cfg_rd_start_ready output 2200
   aly_cfg cfg_rd_start_ready input 800
-  aly_lin mmse_lin_ready output 2100
-  aly_mmse mmse_lin_ready input 900
-  aly_white white_lin_ready input 900
 }
 
 # aly_qr decodes its input readies from the offered item and from flops,
@@ -126,9 +107,10 @@ lappend port_budgets {*}{
   aly_mmse mmse_white_ready input 1200
 }
 
-# aly_pm drives every gate open signal straight from a flop, and each unit
-# ANDs it into its input readies and AXI readies, so the receiving unit
-# takes the larger share.
+# aly_pm drives every gate open signal straight from a flop. The units below
+# AND it into their input readies and AXI readies, so the receiving unit
+# takes the larger share. aly_lin, aly_llr and aly_wr load it only into
+# flops and keep the default.
 lappend port_budgets {*}{
   aly_pm unit_gate_open* output 2600
   aly_rd gate_open input 400
@@ -136,11 +118,8 @@ lappend port_budgets {*}{
   aly_mmse gate_open input 400
   aly_idft gate_open input 400
   aly_white gate_open input 400
-  aly_lin gate_open input 400
   aly_kb gate_open input 400
   aly_kb_array engine_gate_open* input 400
-  aly_llr gate_open input 400
-  aly_wr gate_open input 400
 }
 
 # The busy outputs and the credit take of aly_rd are decoded from many
@@ -149,12 +128,6 @@ lappend port_budgets {*}{
 lappend port_budgets {*}{
   aly_rd busy output 1900
   aly_pm unit_busy[0] input 1100
-  aly_lin busy output 2200
-  aly_pm unit_busy[3] input 800
-  aly_llr busy output 1900
-  aly_pm unit_busy[6] input 1100
-  aly_wr busy output 2200
-  aly_pm unit_busy[7] input 800
   aly_white busy output 1900
   aly_pm unit_busy[9] input 1100
   aly_mmse busy output 1900
