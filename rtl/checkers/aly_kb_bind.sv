@@ -87,9 +87,9 @@ bind aly_kb_array aly_kb_array_checker #(
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .qr_disp_valid   (qr_disp_valid),
-    .qr_disp_ready   (qr_disp_ready),
-    .qr_disp_item    (qr_disp_item),
+    .qr_disp_valid   (u_dispatch.skid_pair_valid),
+    .qr_disp_ready   (u_dispatch.skid_pair_ready),
+    .qr_disp_item    (u_dispatch.skid_pair_item),
     .lin_disp_valid  (lin_disp_valid),
     .lin_disp_ready  (lin_disp_ready),
     .lin_disp_item   (lin_disp_item),
@@ -102,7 +102,7 @@ bind aly_kb_array aly_kb_array_checker #(
     .disp_kb_ready   (disp_kb_ready),
     .disp_kb_vector  (disp_kb_vector),
     .take            (u_collect.take),
-    .order           (disp_coll_order),
+    .order           (u_collect.skid_coll_order),
     .list            (u_collect.list),
     .order_head_room (u_dispatch.u_order.head_ready || !u_dispatch.u_order.read_pending_q)
 );
