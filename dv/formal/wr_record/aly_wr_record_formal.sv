@@ -6,7 +6,6 @@ module aly_wr_record_formal
 (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         gate_open,
     input job_t        [   NUM_CTX-1:0] cfg_all_job,
     input addr_t                        cfg_wr_comp_base,
     input logic        [RING_IDX_W-1:0] cfg_wr_comp_slot,
@@ -63,7 +62,6 @@ module aly_wr_record_formal
   aly_wr_issue u_issue (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .gate_open                  (gate_open),
       .cfg_all_job                (cfg_all_job),
       .cfg_wr_comp_base           (cfg_wr_comp_base),
       .cfg_wr_comp_slot           (cfg_wr_comp_slot),
