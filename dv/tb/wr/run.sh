@@ -13,7 +13,8 @@ verilator --binary --timing --trace --assert -DALY_ASSERT -Wno-fatal -Wno-lint -
   rtl/pkg/aly_pkg.sv rtl/wr/aly_wr_pkg.sv rtl/common/aly_fifo.sv rtl/common/aly_ram_1r1w.sv rtl/common/aly_skid.sv \
   rtl/wr/aly_wr_demap.sv rtl/wr/aly_wr_packer.sv rtl/wr/aly_wr_issue.sv rtl/wr/aly_wr_wdata.sv \
   rtl/wr/aly_wr.sv rtl/checkers/aly_wr_checker.sv rtl/checkers/aly_wr_bind.sv \
-  rtl/checkers/aly_skid_checker.sv rtl/checkers/aly_common_bind.sv \
+  rtl/checkers/aly_skid_checker.sv rtl/checkers/aly_fifo_checker.sv rtl/checkers/aly_ram_checker.sv \
+  rtl/checkers/aly_common_bind.sv \
   dv/tb/wr/tb_wr_top.sv > "$out/build.log" 2>&1
 
 # run each seed
