@@ -66,6 +66,21 @@ JobSpec long_dfts_spec(Tb& tb, const RandomJobOptions& options) {
   return spec;
 }
 
+// W beats a job writes at least, its record and every symbol's LLR beats
+uint64_t job_write_beats(const Job& job) {
+  uint64_t beats = 1;
+  if (job.invalid_field) return beats;
+  for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
+    const uint32_t bytes = llr_stream_bytes(job.spec, c) / job.spec.symbols;
+    if (!bytes) continue;
+    for (int s = 0; s < job.spec.symbols; ++s) {
+      const uint32_t low = job.desc[ALY_DESC_LLR_BASE0 + c] + (uint32_t)s * bytes;
+      beats += (low + bytes - 1) / 32 - low / 32 + 1;
+    }
+  }
+  return beats;
+}
+
 // Wait until the block has written LLR beats past a count, or give up.
 bool wait_for_writes(Tb& tb, uint64_t beats, uint64_t limit) {
   return tb.wait_for([&] { return tb.mem.write_beats > beats; }, limit);
@@ -131,6 +146,9 @@ void test_job_mixed_random(Tb& tb) {
                                            : describe(jobs[i].spec).c_str()));
 
     // ring them in two or three doorbells
+    const uint64_t round_start = tb.mem.write_beats;
+    uint64_t round_beats = 0;
+    for (const Job& job : jobs) round_beats += job_write_beats(job);
     size_t next = 0;
     while (next < jobs.size()) {
       const size_t take = std::min(jobs.size() - next, (size_t)tb.uniform(1, 5));
@@ -144,6 +162,20 @@ void test_job_mixed_random(Tb& tb) {
     if (round % 3 == 2) {
       const uint64_t beats = tb.mem.write_beats;
       const uint64_t target = beats + tb.uniform(1, 200);
+
+      // Queue more jobs while the round cannot write past the target. The
+      // beats counted are a lower bound, so the target is then always met.
+      const uint64_t written = beats - round_start;
+      uint64_t remaining = round_beats > written ? round_beats - written : 0;
+      while (beats + remaining <= target) {
+        Job job = make_job(tb, allocator, random_spec(tb, options));
+        tb.note(format("round %d: %llu write beats left for a target of %llu, job seq %u %s added",
+                       round, (unsigned long long)remaining,
+                       (unsigned long long)(target - beats), driver.next_seq,
+                       describe(job.spec).c_str()));
+        driver.submit(job);
+        remaining += job_write_beats(job);
+      }
       const bool writing = wait_for_writes(tb, target, 400000);
       tb.check(writing,
                format("round %d: %llu write beats in 400,000 cycles, more than %llu "

@@ -347,9 +347,12 @@ void test_rule_ring_tail_wrap(Tb& tb) {
     return invalid_job(tb, allocator, codes[tb.uniform(0, codes.size() - 1)], false);
   };
 
-  int refused = 0, accepted = 0, full = 0, stages = 0;
+  // Keep running stages past 300 jobs until a tail write has filled the
+  // ring, because an even stage draws one with a chance of only about 65%.
+  const int fill_limit = 16;
+  int refused = 0, accepted = 0, full = 0, stages = 0, fills = 0;
   uint32_t jobs_run = 0;
-  while (jobs_run < 300) {
+  while (jobs_run < 300 || (full == 0 && fills < fill_limit)) {
     // move the head with INVALID jobs
     const uint32_t step = stages == 0 ? 0 : (uint32_t)tb.uniform(1, 80);
     if (step) {
@@ -366,6 +369,7 @@ void test_rule_ring_tail_wrap(Tb& tb) {
       jobs_run += step;
     }
     ++stages;
+    fills += stages % 2 == 0;
     const uint32_t head = tb.axil.rd(ALY_REG_RING_HEAD);
     tb.check(head == driver.tail && tb.axil.rd(ALY_REG_RING_TAIL) == driver.tail,
              format("RING_HEAD %u, tail %u after %u jobs", head, driver.tail, jobs_run));
@@ -445,6 +449,7 @@ void test_rule_ring_tail_wrap(Tb& tb) {
   tb.note(format("%d stages, %d tail writes accepted, %d refused, %d with the ring full, %u "
                  "jobs",
                  stages, accepted, refused, full, jobs_run));
+  tb.check(full > 0, format("no tail write filled the ring in %d ring-filling stages", fills));
   tb.check(refused > 0 && accepted > 0 && full > 0, "the sweep missed a kind of tail write");
   report(tb, driver);
 }
