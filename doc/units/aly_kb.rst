@@ -311,8 +311,11 @@ it rises with the offer. During reset, and until the first rising edge of
 Dispatcher
 ~~~~~~~~~~
 
-Lin items wait in an 8-entry FIFO. The dispatcher takes a rot item and the
-lin item at the head of that FIFO together, one pair per cycle at most, and
+Lin items wait in an 8-entry FIFO, and rot items enter through a
+two-entry skid buffer, so ``qr_disp_ready`` comes from a flop. The skid
+buffer adds one cycle to every rot item. The dispatcher takes the rot item
+at the head of the skid buffer and the lin item at the head of the FIFO
+together, one pair per cycle at most, and
 the two must belong to the same RE or marker. The job is looked up in
 ``cfg_all_job`` by the rot item's context, and the pair is routed:
 
@@ -347,11 +350,17 @@ engine.
 Collector
 ~~~~~~~~~
 
-The collector reads the dispatch-order FIFO and waits only for the source
-that its head names: the named engine's output, the bypass FIFO, or nothing
-for a marker. An engine whose list is at the head is therefore never held
-up by the other engine. The output is registered, and ``array_llr_item`` is
-stable while ``array_llr_valid`` is high and ``array_llr_ready`` is low.
+The collector reads the dispatch-order FIFO through a two-entry skid buffer
+and waits only for the source that the buffer's head names: the named
+engine's output, the bypass FIFO, or nothing for a marker. An engine whose
+list is at the head is therefore never held up by the other engine. The
+output leaves through a second skid buffer, which takes the place of an
+output register and adds no cycle. ``array_llr_ready`` therefore ends at
+that buffer, and ``array_llr_item`` is stable while ``array_llr_valid`` is
+high and ``array_llr_ready`` is low. The order skid buffer adds one cycle to
+bypass items and markers only. ``kb_coll_ready`` and
+``disp_coll_bypass_ready`` are decoded in two gates from the collector's
+own flops.
 
 .. csv-table::
    :header: "field", "K-best item", "linear item", "marker"

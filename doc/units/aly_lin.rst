@@ -18,10 +18,17 @@ items, like seed items, markers and items without a payload, are taken one
 per cycle. This carries the single-layer samples of DFT-spread jobs at the
 rate ``aly_white`` delivers them.
 
-An item is accepted only if the output FIFO has room for every item in
-flight and the previous cycle did not accept a multi-layer linear item. The
-input ready is low while ``rst_n`` is low and in the first cycle after it
-rises.
+The input ready is a flop. It is loaded high only if the output FIFO will
+have room for every item in flight, the cycle did not accept a multi-layer
+linear item, ``gate_open`` is high, and an item is offered or ``busy`` is
+high, so the gate stays open through the edge that takes the item. The
+ready is low while ``rst_n`` is low and in the first cycle after it rises.
+After an idle spell the first item waits one extra cycle for the ready.
+``busy`` is registered. An offered item sets it, and it falls one cycle
+after the unit empties.
+
+The output item leaves through a two-entry skid buffer after the output
+FIFO, so ``lin_disp_valid`` and ``lin_disp_item`` come from flops.
 
 Ports
 -----
@@ -30,8 +37,8 @@ Ports
    :header: "port", "dir", "type", "meaning"
 
    "``clk``, ``rst_n``", "in", "logic", "gated clock and synchronized reset"
-   "``gate_open``", "in", "logic", "registered open state of the gate; the input ready is ANDed with it"
-   "``busy``", "out", "logic", "an item is in the pipeline or the output FIFO"
+   "``gate_open``", "in", "logic", "registered open state of the gate, which the input ready flop is loaded with"
+   "``busy``", "out", "logic", "a flop, set when an item is offered or is in the pipeline, the output FIFO or the skid buffer"
    "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table; ``det_linear``, ``seed_en``, ``layers``, ``two_cw``, ``mod0``, ``mod1`` and ``llr_scale`` are read"
    "``mmse_lin_valid``, ``_ready``, ``_item``", "in, out, in", "``eq_item_t``", "equalized REs and markers"
    "``lin_disp_valid``, ``_ready``, ``_item``", "out, in, out", "``lin_item_t``", "one item per input item, markers included"
@@ -109,10 +116,11 @@ Latency and buffers
 .. csv-table::
    :header: "item", "figure"
 
-   "input accepted to ``lin_disp_valid``", "8 cycles when the output FIFO is empty"
+   "input accepted to ``lin_disp_valid``", "9 cycles when the output FIFO and the skid buffer are empty"
    "rate, linear item with more than one layer", "one item per 2 cycles"
    "rate, every other item", "one item per cycle"
    "output FIFO depth", "9"
+   "output skid buffer", "2 items"
 
 The credit check counts the seven pipeline stages and the item at the FIFO
 output, so a depth of 9 is the least that keeps one item per cycle flowing.
@@ -133,6 +141,5 @@ one add, in one stage. The term MC · (a1 + a0) − X · 2^20 is one small
 multiply (MC by an even number of at most 30) and a subtract in one stage,
 which is the slowest stage inside the unit. The widest product is K · Z,
 27 × 26 bits, with a stage of its own. The unit meets 333 MHz after
-synthesis in both builds, with its worst paths at its ports. Placed, the
-small build's unit misses setup by 97.2 ps on ``lin_disp_item``
-(``implementation.rst``, ``known_issues.rst``).
+synthesis in both builds, and the small build's unit also meets it after
+placement (``implementation.rst``).

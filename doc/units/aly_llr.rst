@@ -11,9 +11,9 @@ their LLRs unchanged, and markers pass through in order.
 Structure
 ---------
 
-A list is processed in chunks of five entries, one chunk per cycle. The
-item stays at the input until its last chunk has been issued, and its
-handshake completes with that chunk. Chunks of one item follow each other
+The input is taken into a two-entry skid buffer, and a list is processed
+from the buffer's head in chunks of five entries, one chunk per cycle. The
+item stays at the head until its last chunk has been issued. Chunks of one item follow each other
 on consecutive cycles and are folded into one set of running minima.
 
 .. csv-table::
@@ -40,10 +40,18 @@ and the table under Stream rules gives every case.
    "s6", "product with LLR_SCALE"
    "output", "rounding, saturation, clipping, natural layer order"
 
-``array_llr_ready`` is low while ``rst_n`` is low and rises no earlier than
-the first clock edge after its release. Every stage advances together and
-holds while ``llr_wr_valid`` is high and ``llr_wr_ready`` is low. With the output ready, ``llr_wr_valid`` rises 7
-cycles after the cycle in which an item's handshake completes.
+Every stage advances together and holds while ``llr_wr_valid`` is high and
+``llr_wr_ready`` is low. With the output ready, ``llr_wr_valid`` rises 7
+cycles after the cycle in which an item's last chunk is issued. A one-chunk
+item that finds the skid buffer empty therefore leaves 8 cycles after its
+input handshake.
+
+``array_llr_ready`` is the ready flop of the skid buffer. It is low while
+``rst_n`` is low, and it is loaded high only while ``gate_open`` is high
+and either ``array_llr_valid`` or ``busy`` is high, so the gate stays open
+through the edge that takes the item. After an idle spell the first item
+therefore waits one extra cycle. ``busy`` is registered. An offered item
+sets it, and it falls one cycle after the unit empties.
 
 Bypass LLRs do not travel through the stages. They wait in an 8-entry FIFO
 beside the pipeline and are loaded into the output register when the bypass
@@ -65,8 +73,8 @@ Ports
 
    "``clk``", "in", "logic", "gated clock of the unit"
    "``rst_n``", "in", "logic", "synchronized reset, active low"
-   "``gate_open``", "in", "logic", "registered gate state, and ``array_llr_ready`` is low while it is low"
-   "``busy``", "out", "logic", "an item is in the pipeline, a list is partly issued or the output is valid"
+   "``gate_open``", "in", "logic", "registered gate state, which the ``array_llr_ready`` flop is loaded with"
+   "``busy``", "out", "logic", "a flop, set when an item is offered or is in the skid buffer or the pipeline, or the output is valid"
    "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table, of which only ``llr_scale`` is used"
    "``cfg_llr_clip``", "in", "``logic [6:0]``", "LLR_CLIP"
    "``array_llr_valid``, ``array_llr_ready``, ``array_llr_item``", "in, out, in", "``list_item_t``", "candidate lists, bypass items and markers"
@@ -136,12 +144,10 @@ Stream rules
 ``hdr`` and ``subcarrier`` are copied unchanged. A bypass item (``bypass``
 set, marker clear) leaves with its ``llr`` field unchanged in all 32 bytes,
 and its list entries are not read. A marker leaves with its header and no
-payload, after every item that came before it. ``array_llr_item`` must stay
-stable while ``array_llr_valid`` is high and ``array_llr_ready`` is low,
-because later chunks are read from it.
+payload, after every item that came before it.
 
 .. csv-table::
-   :header: "item", "input cycles"
+   :header: "item", "issue cycles"
 
    "list with valid entries only among 0 to 3 and 16", "1"
    "list whose highest valid entry below 16 is 4 to 8", "2"

@@ -224,11 +224,14 @@ Timing and buffers
 
    "beats per decomposition (rows / 2)", "6", "3"
    "decomposition interval", "6 cycles", "6 cycles"
-   "latency of one step, first beat in to first beat out", "21 cycles", "18 cycles"
-   "last column accepted to group at the head of the result queue", "92 cycles", "42 cycles"
+   "latency of one step, first beat in to first beat out", "21 cycles", "21 cycles"
+   "last column accepted to group at the head of the result queue", "92 cycles", "48 cycles"
    "RE accepted to rot item valid", "5 cycles (4 for a pass-through item)", "5 cycles (4 for a pass-through item)"
-   "result queue (RAM, 1,573 bits per entry)", "18 entries", "9 entries"
-   "row buffer per step (RAM, 384 bits per beat)", "18 beats", "15 beats"
+   "result queue (RAM, 1,573 bits per entry)", "18 entries", "10 entries"
+   "row buffer per step (RAM, 384 bits per beat)", "18 beats", "18 beats"
+   "meta FIFO per step (3 entries), bits per entry", "32, 230, 428, 626", "28, 146"
+   "step output register", "230, 428, 626, 664 bits", "146, 184 bits"
+   "Gram rows waiting per step", "none", "up to 3"
    "column buffers", "2 groups", "2 groups"
    "output queues", "6 items", "6 items"
 
@@ -236,7 +239,11 @@ The result queue depth is the pipeline latency divided by the interval,
 rounded up, plus 2. Its space is reserved when a group starts, so a group
 never waits inside the chain and every step has a fixed latency. The row
 buffer of a step holds each beat for BEATS + 10 cycles, from its arrival
-until the step replays it, plus two beats of margin.
+until the step replays it, plus two beats of margin. The small build adds 3
+cycles to this, the time its rows wait for the Gram products.
+The meta FIFO of a step carries only the tag of a decomposition, the layers
+of its working slots and the results of earlier steps, for the build's own
+layers.
 
 A step works as follows. Its Gram stage forms, for every beat, the squared
 norms of the remaining columns and the Gram entries of every pair of them,
@@ -247,6 +254,17 @@ replays the beats from its row buffer, scales the pivot column into q,
 subtracts the projections and closes the gap left by the pivot, so the
 remaining columns stay in original-layer order. The finished unit vectors
 ride along in the freed column slots to the result queue.
+
+Each norm is squared on a squarer, not on a general multiplier, so the Gram
+stages of the large build hold 80 multipliers of 24 × 24 bits and 40
+squarers. In the large build every row of a beat has its own products,
+because the Gram stage is busy on every cycle and each step squares columns
+that the step before has just updated. In the small build one set of norm
+squarers and cross multipliers serves both rows of each beat, one row per
+cycle, so the Gram stage runs at half duty. The second row waits in a queue
+of the step, which holds up to 3 rows and must be empty when the next
+decomposition starts (``a_rows_drained`` in the step checker). The
+decomposition interval stays at 6 cycles in both builds.
 
 The 16 scaling multipliers of the steps (40 × 17 and 41 × 18) and the 12
 multipliers of the four ``aly_rsqrt`` take new operands once per
@@ -293,11 +311,15 @@ its Gram row, projections and their products, the slot enables and pivot
 copies of its update pass, and its last-beat flags, which ``aly_qr_result``
 does not take (595 bits in the large build).
 
-.. csv-table::
+.. csv-table:: Flop bits of ``aly_qr``, RTL of cd4c444
    :header: "flop bits", "large build", "small build"
 
-   "FLOP_BITS of the activity counters", "42,164", "17,715"
-   "Yosys, RAM macros as black boxes", "42,164", "17,715"
+   "FLOP_BITS of the activity counters", "33,968", "11,394"
+   "Yosys, RAM macros as black boxes", "33,968", "11,394"
+
+Mapped to generic gates (``syn/area.py <build> aly_qr <out> generic``,
+RTL of cd4c444), the unit has 1,040,897 cells in the large build and
+193,682 in the small build.
 
 The large build's FLOP_BITS is the figure that ``perf_target4`` reports.
 The small build runs no activity measurement. You can repeat the Yosys count from the

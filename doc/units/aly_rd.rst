@@ -59,7 +59,7 @@ Ports
    :header: "port", "dir", "type", "meaning"
 
    "``clk``, ``rst_n``", "in", "logic", "gated clock, synchronized active-low reset"
-   "``gate_open``", "in", "logic", "registered open state of the unit's gate; ``cfg_rd_start_ready`` and ``m_axi_rready`` are ANDed with it"
+   "``gate_open``", "in", "logic", "registered open state of the unit's gate, which ``cfg_rd_start_ready`` is ANDed with"
    "``busy``", "out", "logic", "high while a job is held, a burst is outstanding or an item is in the unit"
    "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table"
    "``cfg_rd_start_valid``, ``cfg_rd_start_ready``, ``cfg_rd_start_ctx``", "in, out, in", "``ctx_t``", "started job, taken in job order"
@@ -73,13 +73,16 @@ Ports
    "``rd_chan_valid``, ``rd_chan_ready``, ``rd_chan_item``", "out, in, out", "``chan_item_t``", "channel stream"
    "``rd_re_valid``, ``rd_re_ready``, ``rd_re_item``", "out, in, out", "``re_item_t``", "RE stream"
 
-The AR outputs come from flops or constants and the stream outputs from the
-output FIFOs. ``rd_cfg_credit_take_valid`` and ``rd_cfg_credit_take_count``
-are decoded from the reader's own flops in the cycle a burst is chosen.
-``cfg_rd_start_ready`` and ``m_axi_rready`` are ANDed with ``gate_open``, and
-both are low during reset and in the first cycle after it. ``m_axi_rready``
-is otherwise equal to ``gate_open``, because a burst is issued only when its
-staging space is reserved.
+The AR outputs come from flops or constants, and ARLEN is held in its flop
+as the AXI length (beats − 1). The stream outputs come from the output
+FIFOs. ``rd_cfg_credit_take_valid`` and ``rd_cfg_credit_take_count`` are
+decoded from the reader's own flops in the cycle a burst is chosen.
+Both readies come from one flop that is low during reset and rises on the
+first edge after it. ``cfg_rd_start_ready`` is ANDed with ``gate_open``.
+``m_axi_rready`` is the flop alone and stays high, because a burst is
+issued only when its staging space is reserved. It is not ANDed with
+``gate_open``, because the gate closes only while no burst is outstanding,
+so no R beat can arrive while it is closed.
 
 Jobs
 ----
@@ -340,7 +343,8 @@ Checker
    "AR stable, length, page, alignment, attributes", "a held AR request does not change; ARLEN below 16; no burst crosses 4 KB; fixed attributes"
    "no AR in abort", "no new burst starts during an abort"
    "outstanding", "at most 16 bursts in flight, and read data only with a burst outstanding"
-   "RREADY", "high while the gate is open, and never while it is closed"
+   "``a_rready_high``", "RREADY is high while the gate is open"
+   "``a_rbeat_gated``", "an R handshake happens only while the gate is open"
    "staging", "free space plus staged beats never exceed 128 in either buffer"
    "output space", "an item leaving the normalizer always finds room in its output FIFO"
    "start ready", "only while the gate is open"

@@ -16,7 +16,7 @@ Structure
 .. csv-table::
    :header: "module", "contents"
 
-   "``aly_wr``", "step control, job table, burst FIFOs, job-end FIFO, ``busy``"
+   "``aly_wr``", "input skid buffer, step control, job table, burst FIFOs, job-end FIFO, ``busy``"
    "``aly_wr_demap``", "input register, layer-to-codeword demapping"
    "``aly_wr_packer``", "one per codeword: fill state, byte buffer, burst forming, 32-beat buffer"
    "``aly_wr_issue``", "AW register, burst choice, one waiting record per context, record order, response tracking, ``wr_cfg_done``"
@@ -25,11 +25,11 @@ Structure
 
 .. code-block:: text
 
-   llr_wr --> demap --> step control --+--> packer 0 --> burst FIFO 0 --+--> issue --> AW
-                                       +--> packer 1 --> burst FIFO 1 --+      |  ^
-                                       +--> job-end FIFO ---------------+      |  B
-                                                                               v
-                        packer beat buffers -----------------------------> wdata --> W
+   llr_wr --> skid --> demap --> step control --+--> packer 0 --> burst FIFO 0 --+--> issue --> AW
+                                                +--> packer 1 --> burst FIFO 1 --+      |  ^
+                                                +--> job-end FIFO ---------------+      |  B
+                                                                                        v
+                                 packer beat buffers -----------------------------> wdata --> W
 
 Parameters
 ----------
@@ -47,8 +47,8 @@ Ports
 
    "``clk``", "in", "logic", "gated clock of the unit"
    "``rst_n``", "in", "logic", "synchronized reset, active low"
-   "``gate_open``", "in", "logic", "registered gate state, which ``llr_wr_ready`` and ``m_axi_bready`` are ANDed with"
-   "``busy``", "out", "logic", "bytes, beats, bursts, job ends or records are held, a write is outstanding, or an AXI valid or the done pulse is high"
+   "``gate_open``", "in", "logic", "registered gate state, which the ``llr_wr_ready`` flop is loaded with"
+   "``busy``", "out", "logic", "a flop, set when an item is offered or the unit holds bytes, beats, bursts, job ends or records, has a write outstanding, or has an AXI valid or the done pulse high"
    "``cfg_all_job``", "in", "``job_t [NUM_CTX-1:0]``", "context table: ``layers``, ``two_cw``, ``mod0``, ``mod1``, ``llr_base0``, ``llr_base1``, ``job_tag``, ``seq``, ``slot``"
    "``cfg_wr_comp_base``", "in", "``addr_t``", "COMP_BASE"
    "``cfg_wr_comp_slot``", "in", "``logic [5:0]``", "records acknowledged since reset, modulo 64"
@@ -56,7 +56,8 @@ Ports
    "``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``", "master", "", "write channels of the memory port"
    "``wr_cfg_done_valid``, ``wr_cfg_done``", "out", "``done_t``", "one-cycle pulse per acknowledged record, with its context and status"
 
-Every AXI output is a register or a constant. AWID is 0, AWSIZE 5, AWBURST
+Every AXI output is a register or a constant, and so are ``llr_wr_ready``
+and ``busy``. AWID is 0, AWSIZE 5, AWBURST
 INCR, AWCACHE 0b0011, and AWLOCK, AWPROT and AWQOS are zero. BID is not
 used. A response is an error when BRESP is SLVERR or DECERR.
 
@@ -200,7 +201,8 @@ not reported, and ``wr_cfg_done.status`` is the record's STATUS.
 Rates and buffers
 -----------------
 
-The unit takes one item per cycle. An item with ``symbol_last`` takes one
+The unit takes one item per cycle, and the input skid buffer adds one
+cycle of latency. An item with ``symbol_last`` takes one
 more cycle for its flush, and a marker takes two (flush, then job end). An
 item of another context than the packers' takes one more cycle for the
 switch.
@@ -228,12 +230,22 @@ Reset and gating
 ----------------
 
 Reset empties every buffer, clears every count and drops every outstanding
-write, as the memory port's reset does on the other side. ``llr_wr_ready``
-and ``m_axi_bready`` are low while ``rst_n`` is low and rise no earlier than
-the first clock edge after its release. After that they are ANDed with
-``gate_open``, and ``m_axi_bready`` equals it. ``busy`` stays high while
-AWVALID or WVALID is high or a write is outstanding, so the gate cannot
-close under a handshake.
+write, as the memory port's reset does on the other side. ``llr_wr_ready``,
+``m_axi_bready`` and ``busy`` are low while ``rst_n`` is low.
+
+``m_axi_bready`` is a flop that rises on the first edge after reset and
+then stays high. It is not ANDed with ``gate_open``, because a B response
+arrives only while a write is outstanding, which keeps ``busy`` high and
+the gate open. The checker asserts that ``m_axi_bvalid`` implies ``busy``.
+
+``llr_wr_ready`` is the ready flop of the input skid buffer. It is loaded
+high only while ``gate_open`` is high and either ``llr_wr_valid`` or
+``busy`` is high, so the gate stays open through the edge that takes the
+item. After an idle spell the ready therefore rises in the cycle after the
+first item is offered, and that item waits one extra cycle. ``busy`` is
+registered. An offered item sets it, and it falls one cycle after the unit
+empties. It stays high while AWVALID or WVALID is high or a write is
+outstanding, so the gate cannot close under a handshake.
 
 Assertions
 ----------
@@ -250,7 +262,9 @@ Assertions
    "``a_wlast``", "WLAST on exactly the last beat of each burst"
    "``a_strobe``", "no beat without strobes"
    "``a_outstanding``", "at most 16 writes outstanding"
-   "``a_bready``, ``a_bready_open``, ``a_ready_gated``", "readies are low while ``gate_open`` is low, and BREADY is high while it is high"
+   "``a_response_busy``", "a B response arrives only while ``busy`` is high"
+   "``a_bready_open``", "BREADY is high from the first edge after reset"
+   "``a_ready_gated``", "``llr_wr_ready`` is low while ``gate_open`` is low"
    "``a_in_stable``", "a held input item does not change"
    "``a_done_after_b``", "every done pulse follows a B handshake"
    "``a_record_slot``", "the record slot equals the job's sequence number modulo 64"
