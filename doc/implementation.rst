@@ -4,16 +4,18 @@ Implementation
 The block is implemented unit by unit on the ASAP7 PDK with the stock
 OpenROAD flow. Each unit is synthesized, placed and routed on its own from
 one configuration (``syn/config.mk``) and one set of constraints
-(``syn/constraint.sdc``), and the connections between units are checked by
-adding up the delays on both sides of every boundary. A whole build is not
+(``syn/constraint.sdc``), and the connections between units are timed in
+OpenSTA with a timing model of every unit linked into the glue netlist. A whole build is not
 synthesized or routed as one netlist, because both builds are far past
 40,000 cells (``aly_qr`` and each K-best engine of the large build hold over
 a million).
 
 Every figure in this document names the command that measured it and the
-commit it came from. The synthesis file lists have not changed since the
-commits given, so the figures hold for the current RTL unless a row says
-otherwise.
+commit it came from, and it holds for the RTL of that commit. The RTL of
+``aly_rd``, ``aly_wr``, ``aly_llr``, ``aly_lin``, the K-best dispatcher and
+collector and ``aly_qr`` differs from that of some of the commits given, so
+a row of those units describes the current RTL only where its commit is
+4354a8d or later.
 
 Synthesis
 ---------
@@ -33,7 +35,8 @@ dispatcher (``aly_kb_dispatch``), collector (``aly_kb_collect``) and one
 engine (``aly_kb``). One engine netlist stands for every engine, because
 the ``ENGINE`` parameter reaches no logic. A unit that fails does not stop
 the others. The script then synthesizes the glue of the top and runs the
-boundary check. ``make synth`` takes several hours on two cores.
+boundary check and the output check, and it fails if either check fails.
+``make synth`` takes several hours on two cores.
 
 To repeat one unit, name it:
 
@@ -46,6 +49,11 @@ with the current SDC instead of running the flow, a later folder winning
 where two hold the same unit. ``ALY_CENSUS_ONLY=1`` stops after the census
 of multipliers and flop groups, which takes seconds per unit.
 
+The census comes from ``syn/area.py <build> <top> <out> [generic]``, which
+runs one Yosys ``stat`` over the elaborated unit and lists its multipliers
+by output width and its largest flop groups. With ``generic`` it also maps
+the unit to generic gates and reports their count, which takes minutes.
+
 Each unit leaves these files in the work folder:
 
 .. csv-table::
@@ -56,7 +64,9 @@ Each unit leaves these files in the work folder:
    "``reports/asap7/<build>_<top>/base/synth_stat.txt``", "cells, area and macros"
    "``reports/asap7/<build>_<top>/base/timing_wc.txt``", "worst slack, worst slack per endpoint group, worst path of each group"
    "``summary.txt``", "one line per unit: cells, area, flop bits, macros, multipliers, worst slack and run time"
-   "``boundary.txt``, ``boundary/``", "output of the boundary check, port figures of every unit"
+   "``models/<top>.lib``", "timing model of the unit at the slow corner, for the boundary check"
+   "``boundary.txt``, ``boundary/``", "output of the boundary check"
+   "``outputs.txt``, ``outputs/``", "output of the output check"
 
 Configuration
 ~~~~~~~~~~~~~
@@ -122,19 +132,18 @@ the wire. Every port except ``clk`` and the gated clock outputs of
 A port that cannot be registered takes a budget pair instead: an output
 delay in the driving unit and an input delay in the receiving unit that add
 up to the period. The pairs are listed once, in ``port_budgets`` of the
-SDC. They cover a ready that passes a unit without a flop, readies decoded
-from the offered item, the gate open signals of ``aly_pm`` and busy
-outputs decoded from many flops:
+SDC. They cover readies decoded from the offered item or from several
+flops, the gate open signals of ``aly_pm`` for the units that AND them into
+their readies, and busy outputs decoded from many flops. Every other ready
+and busy output of ``aly_wr``, ``aly_llr``, ``aly_lin`` and the K-best
+array comes from a flop or a skid buffer, or is decoded in two gates from
+the collector's own flops (``kb_coll_ready``, ``disp_coll_bypass_ready``),
+and takes the default delays.
 
 .. csv-table::
    :header: "driver output", "receiver", "output delay (ps)", "input delay (ps)"
 
-   "``aly_wr`` ``llr_wr_ready``", "``aly_llr``", "2,100", 900
-   "``aly_llr`` ``array_llr_ready``", "``aly_kb_collect``", "1,800", "1,200"
-   "``aly_kb_collect`` ``kb_coll_ready``", "``aly_kb``", "1,300", "1,700"
-   "``aly_kb_collect`` ``disp_coll_order_ready``, ``disp_coll_bypass_ready``", "``aly_kb_dispatch``", "1,300", "1,700"
    "``aly_kb`` ``disp_kb_ready``", "``aly_kb_dispatch``", "2,200", 800
-   "``aly_kb_dispatch`` ``qr_disp_ready``", "``aly_qr``, ``aly_pm``", "1,700", "1,300"
    "``aly_qr`` ``rd_qr_re_ready``", "``aly_rd``, ``aly_white``", "1,450", "1,550"
    "``aly_qr`` ``rd_qr_chan_ready``", "``aly_rd``, ``aly_white``", "1,900", "1,100"
    "``aly_mmse`` ``rd_mmse_re_ready``", "``aly_rd`` (through the fork)", "1,600", "1,550"
@@ -143,10 +152,8 @@ outputs decoded from many flops:
    "``aly_white`` ``idft_white_ready``", "``aly_idft``", "1,800", "1,200"
    "``aly_white`` ``mmse_white_ready``", "``aly_mmse``", "1,800", "1,200"
    "``aly_rd`` ``cfg_rd_start_ready``", "``aly_cfg``", "2,200", 800
-   "``aly_lin`` ``mmse_lin_ready``", "``aly_mmse``, ``aly_white``", "2,100", 900
-   "``aly_pm`` ``unit_gate_open``", "every gated unit", "2,600", 400
-   "``aly_rd``, ``aly_mmse``, ``aly_qr``, ``aly_llr``, ``aly_white`` ``busy``", "``aly_pm``", "1,900", "1,100"
-   "``aly_lin``, ``aly_wr`` ``busy``", "``aly_pm``", "2,200", 800
+   "``aly_pm`` ``unit_gate_open``", "``aly_rd``, ``aly_qr``, ``aly_mmse``, ``aly_idft``, ``aly_white``, ``aly_kb``, the K-best array", "2,600", 400
+   "``aly_rd``, ``aly_mmse``, ``aly_qr``, ``aly_white`` ``busy``", "``aly_pm``", "1,900", "1,100"
    "``aly_rd`` ``rd_cfg_credit_take_valid``", "``aly_cfg``", "1,900", "1,100"
    "reset synchronizer of ``aly_top``", "``aly_cfg`` ``rst_n``", "none", 400
 
@@ -161,33 +168,63 @@ delay. Their skew against the ungated clock must be balanced when
 Boundary check
 ~~~~~~~~~~~~~~
 
-``scripts/boundary.py``, run by ``make synth``, adds up the delays along
-every connection between units. Yosys writes the unit pins of ``aly_top``
-(or ``aly_top_small``) with every unit as a black box. OpenSTA reports the
-flop-to-port and port-to-flop delay of every unit netlist and the delay of
-every path that passes a unit without a flop. The glue netlist is then
-timed with those delays as its port delays, so every path is timed from the
-driving flop to the receiving flop. The check fails if a total exceeds
-2,800 ps (the period less setup uncertainty and the wire allowance), or if
-a netlist, a port figure or a line of OpenSTA's output is missing or does
-not parse. You can run it on the netlists of earlier folders:
+``scripts/synth.sh`` writes a timing model of every unit netlist at the slow
+corner (``write_timing_model``, ``models/<unit>.lib``). ``scripts/boundary.py``,
+run by ``make synth``, times the glue netlist of ``aly_top`` (or
+``aly_top_small``) in OpenSTA with those models linked in, so every path
+between units is timed from the driving flop to the receiving flop. Each
+unit is clocked from the root clock, and the clocks are ideal. Paths
+through the ``rst_n`` pins of the units are left out, because the reset
+tree is built at placement and each unit holds those paths with the
+``rst_n`` budget. The script reads a report of four named sections and
+fails on any of these:
+
+* a missing glue netlist or unit model
+* an OpenSTA error or a ``check_setup`` warning
+* a missing section or a line that does not parse
+* an unconstrained endpoint that is not driven by a constant
+* a negative slack at a top-level port
+* any other path with less slack than the 100 ps wire allowance of the SDC
+
+You can run it on the netlists of earlier folders:
 
 .. code-block:: sh
 
-   scripts/boundary.py large build/syn/large/boundary build/syn/large
+   scripts/boundary.py small build/syn/small/boundary build/syn/small
 
-The gated clocks are ideal in the check, so skew between gated and ungated
-clocks is not part of the sums.
+.. csv-table:: Boundary check (``scripts/boundary.py``), unit netlists of eb34009, scripts of d4d28fd
+   :header: "build", "endpoints", "worst slack (ps)", "worst path", "top inputs (ps)", "top outputs (ps)", "result"
 
-.. csv-table:: Boundary check, ``make synth`` (``scripts/boundary.py``), unit netlists of 7316cf3, engine of d1f54d0, glue of d1f54d0
-   :header: "build", "connections timed", "worst (ps)", "worst connection", "result"
-
-   "small", 98, "2,127.8", "``u_rd.rd_re_item`` to ``u_qr`` (360 + 0 + 1,768)", "pass"
-   "large", "136 of the build", "1,780.0", "``rd_qr_re_ready`` from ``aly_qr`` (netlist of db9bba7) to ``aly_rd``", "fail, no ``aly_mmse`` netlist"
+   "small", "7,507 (174 driven by constants)", "+752.5", "``aly_rd`` ``rd_re_item[306]`` to ``aly_qr`` ``rd_qr_re_item[306]`` (379.7 ps in ``aly_rd``, 1,767.8 ps in ``aly_qr``)", "+1,282.9", "+262.0", "pass"
+   "large", "not run", , , , , "no large unit netlists of this RTL"
 
 The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
-``aly_top_small`` 49 cells (5 µm²). Every connection to or from the large
-``aly_mmse`` is missing from the large build's figures.
+``aly_top_small`` 49 cells (5 µm²), both of d1f54d0.
+
+Output check
+~~~~~~~~~~~~
+
+``scripts/output_flops.py``, run by ``make synth`` and on its own by
+``make outputs``, reads every unit netlist in Yosys and lists each output
+of the top that passes logic after its last flop. Buffers, inverters and
+tie cells do not count as logic. The ``s_axil`` READY outputs may pass one
+gate with ``rst_n``, as ``interface.rst`` states. You can point it at
+earlier netlists:
+
+.. code-block:: sh
+
+   make outputs-small NETLISTS=build/syn/small
+
+On the netlists of eb34009 the check fails on the three ports below. All
+three are driven from flops in the current RTL, and the check has not been
+run on netlists of it.
+
+.. csv-table:: Output check (``make outputs``), unit netlists of eb34009
+   :header: "unit", "port", "logic after the flop", "current RTL"
+
+   "``aly_rd``", "``m_axi_arlen``", "decrement", "ARLEN is held in its flop as the AXI length (6ee7e67)"
+   "``aly_rd``", "``m_axi_rready``", "AND with ``gate_open``", "the flop alone (6ee7e67)"
+   "``aly_wr``", "``m_axi_bready``", "AND with ``gate_open``", "the flop alone (e1de2e9)"
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -223,10 +260,14 @@ large engine).
    "``aly_llr``", "small", "60,669", "7,607", "5,507", 0, 16, "+77.5", "``llr_wr_ready`` to ``array_llr_ready``", "7316cf3"
    "``aly_lin``", "small", "85,337", "10,563", "4,908", 0, 36, "+68.7", "``lin_disp_item``", "7316cf3"
    "``aly_mmse``", "small", "379,152", "47,798", "15,409", 14, 104, "+103.9", "``rd_mmse_chan_item`` to ``rd_mmse_chan_ready``", "7316cf3"
-   "``aly_qr``", "small", "275,611", "38,690", "16,082", 53, 62, "+80.7", "``busy``", "7316cf3"
+   "``aly_qr``", "small", "206,332", "29,618", "10,408", 53, 46, "+80.7", , "cd4c444"
    "``aly_kb_dispatch``", "small", "22,150", "3,814", "4,538", 2, 0, "+105.6", "``qr_disp_item`` to ``qr_disp_ready``", "7316cf3"
    "``aly_kb_collect``", "small", "6,453", 978, "1,415", 0, 0, "+210.2", "``array_llr_ready`` to the readies", "7316cf3"
    "``aly_kb``", "small", "379,322", "55,047", "40,509", 26, 60, "+52.2", "``gate_open`` to ``disp_kb_ready``", "d1f54d0"
+
+The large ``aly_qr`` row is of the RTL of db9bba7. The large unit has not
+been synthesized from the RTL of cd4c444, whose meta FIFOs and norm
+squarers are smaller. The small ``aly_qr`` of cd4c444 took 21 minutes.
 
 The large build's ``aly_mmse`` has not finished synthesis on the current
 RTL. ABC maps its apply stage (``aly_mmse_apply``, one module of about
@@ -372,27 +413,18 @@ Placed units
 ~~~~~~~~~~~~
 
 .. csv-table:: ``ALY_PNR_STAGE=place scripts/pnr.sh small <work> <unit>``, ideal clocks, before hold repair
-   :header: "unit", "build", "cells", "area (µm²)", "utilization", "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "peak memory (GB)", "reset check", "commit"
+   :header: "unit", "build", "cells", "area (µm²)", "utilization", "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "commit"
 
-   "``aly_wr``", "small", "31,518", "5,222", "40.7%", "−78.3", "+43", "+2.8", "−14", 0.9, "pass", "db9bba7"
-   "``aly_llr``", "small", "58,951", "7,500", "39.5%", "−51.2", "+46", "+80", "−14", 1.2, "pass", "db9bba7"
-   "``aly_lin``", "small", "81,686", "10,297", "39.1%", "−97.2", "+48", "+201", "−6.2", 1.4, "pass", "d75a6ff (RTL of db9bba7)"
+   "``aly_wr``", "small", "32,980", "5,419", "40.5%", "+281.3", "+45.6", "+400.3", "−14.1", "4354a8d"
+   "``aly_llr``", "small", "68,830", "8,891", "39.5%", "+242.5", "+46.0", "+384.9", "−13.9", "4354a8d"
+   "``aly_lin``", "small", "84,883", "10,738", "38.9%", "+311.7", "+45.8", "+410.8", "−14.0", "4354a8d"
+   "``aly_rd``", "small", "85,253", "12,551", "39.8%", "−142.5", "+47.0", "−22.0", "−9.5", "eb34009"
 
-All three fail on setup at the slow corner, each on paths that end at an
-output port and carry the input and output buffers that the flow places on
-every port, which synthesis does not see:
-
-* ``aly_wr``: ``gate_open`` to ``m_axi_bready`` (400 ps in, 2,400 ps out,
-  which leave 100 ps, of which the port buffers take 99.8 ps), and the
-  ``busy`` decode, which misses its 2,200 ps budget by 46.8 ps;
-* ``aly_llr``: ``llr_wr_ready`` to ``array_llr_ready``, whose pair leaves
-  200 ps, of which the port buffers take 71.2 ps;
-* ``aly_lin``: the read pointer of the output FIFO through its read
-  multiplexer to every bit of ``lin_disp_item``.
-
-Paths from flop to flop keep a wide margin (+1,392.8 ps in ``aly_wr``,
-+974.6 ps in ``aly_llr``). ``syn/constraint.sdc`` does not count port
-buffers in any budget.
+``aly_wr``, ``aly_llr`` and ``aly_lin`` meet setup at the slow corner after
+placement. ``aly_rd`` of eb34009 misses it on ``gate_open`` through an AND2
+to ``m_axi_rready``. In the current RTL RREADY comes from its flop alone,
+and the unit has not been placed again. The negative hold slack at the fast
+corner is expected before hold repair, which the flow runs after CTS.
 
 Router memory
 ~~~~~~~~~~~~~
@@ -474,7 +506,6 @@ from ``build/syn/small``. It calls ``scripts/power.sh <netlists> <work>
    "``ALY_POWER_SEED``", 0, "seed of ``power_one_third``"
    "``ALY_POWER_TIMEOUT``", "14,400", "seconds allowed for one netlist replay"
    "``ALY_POWER_TRACE``", "none", "VCD of an earlier traced run of the same test and seed"
-   "``ALY_POWER_REUSE``", 0, "1 keeps the report of a unit whose netlist, stimulus and simulator are unchanged"
 
 The activity comes from the top-level test ``power_one_third``: a paced
 CP-OFDM job of 35 PRB, 2 layers, 256-QAM, K = 8 with 12 data symbols,
