@@ -127,8 +127,11 @@ with any other strobe pattern changes nothing and is answered with SLVERR,
 whatever its address. Accesses to unmapped addresses are answered with
 SLVERR, and reads of them return zero. A fully strobed write to a read-only
 register is answered with OKAY and changes nothing. Bits not listed read as
-zero and ignore writes. A register write takes effect on the rising edge on
-which its BVALID rises.
+zero and ignore writes. BVALID rises on the second rising edge after a
+write's handshake, and RVALID on the second rising edge after a read's. A
+register write takes effect on the rising edge on which its BVALID rises.
+RDATA comes from a flop, so a read returns the register state of the cycle
+before its RVALID rises.
 
 .. list-table::
    :header-rows: 1
@@ -741,13 +744,12 @@ AXI4 memory port
 Reads use ARID 0 and writes AWID 0. Every burst is INCR with 32-byte beats
 (AxSIZE 5), 1 to 16 beats, and never crosses a 4 KB boundary. AxLOCK,
 AxPROT and AxQOS are zero and AxCACHE is 0b0011. At most 16 read bursts and
-16 write bursts are outstanding. A read burst is issued only when staging
-space for all its beats is reserved, so RREADY is high whenever a read burst
-is outstanding. A write burst is issued only when all its data is held. Its W
+16 write bursts are outstanding. RREADY and BREADY are driven from flops
+and are high from the first rising edge after reset. A read burst is issued
+only when staging space for all its beats is reserved. A write burst is issued only when all its data is held. Its W
 beats are presented from the cycle after its AWVALID rises, without waiting
 for AWREADY, so a slave that waits for WVALID before raising AWREADY is
-served. BREADY is high whenever a write is outstanding. Every address is a
-multiple of 32.
+served. Every address is a multiple of 32.
 
 Within a job, each read stream follows symbol order: headers, channel
 blocks and RE records are each read symbol by symbol. A symbol's header is

@@ -445,7 +445,7 @@ Every unit except aly_cfg and aly_pm runs on its own gated clock from
      - synchronized reset
    * - ``gate_open``
      - in
-     - registered open state of the unit's gate; every input ready of the unit is ANDed with it
+     - registered open state of the unit's gate, which qualifies every input ready of the unit
    * - ``busy``
      - out
      - the unit holds an item or has an output valid; the gate stays open while it is high
@@ -455,6 +455,26 @@ closes it after PM_IDLE cycles in which ``busy`` and every input valid were
 low. A unit that ``aly_pm`` has stopped feeding (engine 1, or the
 DFT-spread pair) is closed as soon as it holds nothing. Because ready is qualified by the registered open state, no handshake
 completes on an edge that the unit does not see.
+
+In most units every input ready is ANDed with ``gate_open``. The exceptions
+keep their readies in flops:
+
+* ``aly_wr``, ``aly_llr`` and ``aly_lin`` load their input ready flop only
+  while ``gate_open`` is high and an input valid or ``busy`` is high, so
+  the gate stays open through the edge that takes the item. Their ``busy``
+  is registered as well. An offered item sets it, and it falls one cycle
+  after the unit empties.
+* ``m_axi_bready`` of ``aly_wr`` and ``m_axi_rready`` of ``aly_rd`` are
+  flops that are high from the first edge after reset. A response or read
+  beat arrives only while a write or burst is outstanding, which keeps the
+  unit busy and its gate open.
+
+Because these readies are flops, the first item after an idle spell waits
+one extra cycle. The input readies of ``aly_wr`` and ``aly_llr`` and of the
+K-best dispatcher's rot input and the collector's order input come from
+``aly_skid``, a two-entry skid buffer with a registered ready. ``aly_lin``
+and the collector send their output items through one as well.
+``aly_skid_checker`` is bound to every instance.
 
 Unit ports
 ----------

@@ -27,7 +27,7 @@ You run the whole suite from the repository root:
    "``make test``", "model self-checks, unit testbenches, the quick fixed-point loss run and the top-level tests of both builds, with coverage counting on", "any run fails that is not a listed known failure"
    "``make coverage``", "merges the counts of ``make test`` (``scripts/coverage.sh``)", "lines or branches below 90%, or a cover point not hit"
    "``make formal``", "the SymbiYosys proofs of ``dv/formal`` (``scripts/formal.py``)", "a proof fails, is undecided, times out at 600 s or crashes"
-   "``make mutants``", "the mutants of ``dv/mutants/table.tsv`` (``scripts/mutants.sh``)", "a mutant survives that is neither proved equivalent nor waived, or does not build, or is not decided"
+   "``make mutants``", "the mutants of ``dv/mutants/table.tsv`` (``scripts/mutants.sh``)", "a mutant survives that is neither proved equivalent nor waived, or does not build, or is not decided, or a row's line is gone or names no test"
 
 ``make test`` and ``make mutants`` share ``ALY_BUILD_JOBS`` job slots among
 all their builds and runs (``scripts/pool.py``), longest job first by the
@@ -497,11 +497,11 @@ rule that shows only at the ports, and count the meetings they placed.
    "``rule_first_handshake``", "the first AXI4-Lite handshake after reset", "A write, a read or both are presented from the first edge after ``rst_n`` rises, 30 times, after resets from idle and with a request in flight. AR, AW and W must each be accepted on exactly the third edge, and the read must return the reset value of NOISE_FLOOR."
    "``rule_pm_idle_zero``", "a PM_IDLE of 0 behaves as 1", "With every gate opened by GATE_EN clear, GATE_EN is set and PM_STATUS read 0 to 12 cycles later, twice per offset, for PM_IDLE 0 to 3. The gates of the fed idle units must close on one edge. The first read with them closed must come at the same offset for PM_IDLE 0 and 1, and one cycle later for each further idle cycle. The DFT-spread pair is left out, because it is not fed and closes on its first idle cycle."
    "``rule_load_high_edges``", "LOAD_HIGH follows an INPUT_CREDIT change on the 2nd edge and a job start on the 7th edge after RING_HEAD advances", "With LOW and HIGH at 1, a credit of 65 records (a load of 260) or a started K-best job of 768 engine cycles sets LOAD_HIGH. INPUT_CREDIT and PM_STATUS are read at swept offsets from the credit write, and RING_HEAD and PM_STATUS at swept offsets from the ENABLE write that starts the job. The first read with LOAD_HIGH set must come exactly 2 cycles after the first read with the new credit, and 7 after the first read with RING_HEAD advanced."
-   "``rule_abort_credit``", "an INPUT_CREDIT write in the cycle an abort completes sets the credit", "The abort waits for an INVALID job whose record B response is held. Reads of INPUT_CREDIT around the release give the cycle in which the abort clears the credit. Credit writes are then taken from 3 cycles before that cycle to 3 after it, with 1,000 to 9,000 records of credit loaded. A write before it must leave zero, a write in it or after it the written value."
-   "``rule_comp_rd_start``", "a COMP_RD write in the cycle a job start is checked does not count for that check", "With 64 records unconsumed, a queued INVALID job waits for a slot. A COMP_RD write frees one with ENABLE set, or, as the reference, ENABLE is written after the slot is freed. JOB_SEQ is read 0 to 18 cycles after the write, twice per offset and kind. A read 0 or 1 cycle after the COMP_RD write must show the old JOB_SEQ, and the job must not start sooner after the COMP_RD write than after the ENABLE write. The meetings are the COMP_RD rounds read one cycle before the start that the ENABLE write gives."
+   "``rule_abort_credit``", "an INPUT_CREDIT write in the cycle an abort completes sets the credit", "The abort waits for an INVALID job whose record B response is held. The credit clear, the fall of ABORTING and ABORT_DONE must first show in the same cycle, 3 cycles after the record's B response. Credit writes are then taken from 3 cycles before that cycle to 3 after it, each timed by the edge on which it takes effect, with 1,000 to 9,000 records of credit loaded. A write before it must leave zero, a write in it or after it the written value."
+   "``rule_comp_rd_start``", "a COMP_RD write in the cycle a job start is checked does not count for that check", "With 64 records unconsumed, a queued INVALID job waits for a slot. A COMP_RD write frees one with ENABLE set, or, as the reference, ENABLE is written after the slot is freed. JOB_SEQ is read 0 to 18 cycles after the edge on which the write's BVALID rises, the edge on which it takes effect, twice per offset and kind. A read of the state at offset 0 must show the old JOB_SEQ, and the job must not start sooner after the COMP_RD write than after the ENABLE write. Both start the job 12 cycles after the write takes effect. The meetings are the COMP_RD rounds read one cycle before the start that the ENABLE write gives."
    "``rule_write_effect``", "a register write takes effect on the edge on which its BVALID rises", "Five read-write registers, INPUT_CREDIT among them from zero after an idle abort, are written and read at every offset around the write. A read whose RVALID rises on the edge of the write's BVALID must return the old value, and one whose RVALID rises on the next edge the new value, because RDATA comes from a flop."
-   "``rule_ring_overwrite``", "a ring write to an entry between head and tail", "Words 0 and 1 (LLR_SCALE and TAG) of a queued entry are rewritten with ENABLE clear, and the job must follow the new words. Then two jobs are queued, ENABLE is written, and the second job's two words are rewritten 0 to 11 cycles later, while its copy waits behind the start spacing of 8 cycles. Its record and LLRs must match the model for one of the four mixes of old and new words, and both old and new words must be seen. Where both LLR_SCALE values give the same LLRs, word 0 is counted as unknown."
-   "``rule_channel_priority``", "channel reads take priority over RE reads when both have staging space", "Six jobs of one symbol (20 PRB in the large build, 40 in the small one, 12 subcarriers per channel matrix) each start with both staging buffers empty, and the memory withholds ARREADY, and its other handshakes, on 85% of cycles. No RE burst may be presented ahead of the job's first channel burst once 16 cycles have passed since the header beat arrived. The 16 cycles allow for a channel request that waits for the header's data. A meeting is an RE burst presented within 3 cycles of a channel burst being taken, and at least 16 cycles after the header arrived."
+   "``rule_ring_overwrite``", "a ring write to an entry between head and tail", "Words 0 and 1 (LLR_SCALE and TAG) of a queued entry are rewritten with ENABLE clear, and the job must follow the new words. Then, in 32 rounds, three jobs are queued, ENABLE is written, and the third job's two words are rewritten 0 to 38 cycles later while RING_HEAD is read without pause. A word in effect by the cycle the head reaches the entry must be used, and one that takes effect after the head has passed it must be ignored. Words in effect in between may be either, and the record and LLRs must match the model for one of the four mixes of old and new words. Both old and new words must be seen. Where both LLR_SCALE values give the same LLRs, word 0 is counted as unknown."
+   "``rule_channel_priority``", "channel reads take priority over RE reads when both have staging space", "Six jobs of one symbol (20 PRB in the large build, 40 in the small one, 12 subcarriers per channel matrix) each start with both staging buffers empty, and then two paced jobs of 3 symbols are credited one symbol at a time, each symbol in one write once the one before is written, so every symbol starts with both buffers empty. The memory withholds ARREADY, and its other handshakes, on 85% of cycles. No RE burst may be presented ahead of the symbol's first channel burst once 16 cycles have passed since the header beat arrived. The 16 cycles allow for a channel request that waits for the header's data. A meeting is an RE burst presented within 3 cycles of a channel burst being taken, and at least 16 cycles after the header arrived."
    "``rule_irq_set_wins``", "a set in the cycle of a W1C wins, for ERROR and ABORT_DONE", "As in ``job_w1c_race``, the interrupt output gives the set latency from a record's B response and the clear latency from a W1C. The B response of an INVALID job's record (ERROR), or of the job that an abort waits for (ABORT_DONE), is then released from 2 cycles before the W1C to 2 after it, 40 times. The bit must end set where the set comes in the cycle of the W1C or later. For RING_ERROR and COMP_ERROR the test measures how close a W1C can follow the refused write and checks the outcome of each of 12 pairs."
    "``rule_outputs_registered``", "every output is driven from a flop or a constant", "After every rising edge of a run of random jobs, an abort and register traffic, every input except ``clk``, ``rst_n`` and ``test_en`` is twice replaced by random values and the model is evaluated with ``clk`` held high. No output may change."
    "``rule_test_en``", "``test_en`` forces every clock gate open", "The same seeded run, four rounds of random jobs and an INVALID job with PM_IDLE 1 to 4 and GATE_EN set, is made from reset with ``test_en`` low and then high. Both runs are checked against the model, and in both PM_STATUS must show every fed gate closed after each idle gap. The test prints the first cycle in which the ports of the two runs differ."
@@ -715,8 +715,8 @@ prints the reason in the file.
    :header: "property", "harness and task", "sizes", "engine", "depth", "run time"
 
    "every LLR byte is written once, after it entered, with its own value, never after the byte that follows it (``a_stream_order``, ``a_stream_entered``)", "``wr_order``, ``writes``", "``aly_wr``, 2 layers, real widths", "smtbmc yices", "bounded, depth 11", "128 s"
-   "the done pulse and the idle unit after its marker find every byte written (``a_stream_complete``)", "``wr_order``, ``complete``", "as above", "smtbmc yices", "bounded, depth 19", "100 s"
-   "the checks above are reached within the depth", "``wr_order``, ``cover``", "as above", "smtbmc yices", "cover, depth 20", "381 s"
+   "the done pulse and the idle unit after its marker find every byte written (``a_stream_complete``)", "``wr_order``, ``complete``", "as above", "smtbmc yices", "bounded, depth 21", "100 s at depth 19"
+   "the checks above are reached within the depth", "``wr_order``, ``cover``", "as above", "smtbmc yices", "cover, depth 23", "381 s at depth 20"
    "the tree result is the two smallest keys (distance, parent rank, child rank) of its leaves (``a_merge_top_two``)", "``kb_merge``", "``aly_kb_merge``, 4 parents, loaded every cycle", "smtbmc yices", "k-induction, depth 3", "109 s"
    "a vector on a K-best level keeps exactly its K smallest children in key order and ends at its target", "``kb_level``, ``prove``", "level 1, 2 parents per store, K = 4, 2 or 4 points, 3-bit distances", "smtbmc bitwuzla", "k-induction, depth 2", "106 s"
    "a quiesce or reopen lasts at most 2 idle cycles", "``pm_quiesce``", "``aly_pm_quiesce`` with two gates", "smtbmc yices", "k-induction, depth 8", "2 s"
@@ -725,8 +725,11 @@ prints the reason in the file.
    "list heads are read in slot rotation and every list carries its own head's seed", "``kb_seed_list``", "``NUM_LAYERS`` 2, K = 4, 8 lists queued", "smtbmc", "k-induction, depth 2", "57 s"
    "no list head is overwritten before it is read (``a_head_kept``)", "``kb_seed_head``", "``aly_kb``, ``NUM_LAYERS`` 2, K = 4, stages as event counts", "smtbmc", "k-induction, depth 2", "65 s"
 
-The seed-rule proofs are described in ``units/aly_kb.rst``. The proofs
-below are run by hand only:
+The ``wr_order`` harness includes the input skid buffer of ``aly_wr``, so
+every item takes one more input cycle, and the depths above allow for it.
+Its run times were taken at the depths given beside them. The seed-rule
+proofs are described in ``units/aly_kb.rst``. The proofs below are run by
+hand only:
 
 .. csv-table:: Proofs outside ``make formal``
    :header: "property", "harness and task", "depth", "result", "reason outside CI"
@@ -813,6 +816,12 @@ is active. The two checker assertions that this rests on,
 M19 and M23 left the table when their lines were removed, and are kept
 with that reason in ``dv/mutants/left.tsv``.
 
+``scripts/mutants.sh --lines`` lists every row whose line is no longer in
+its file (LINE GONE) or that names no test (NO TEST), and ``make mutants``
+fails on such a row. The lines of M09 and M12 stand twice in their files,
+and the first occurrence is mutated. New draws leave out lines that stand
+more than once in their file and lines already in ``left.tsv``.
+
 Results
 -------
 
@@ -832,12 +841,21 @@ LLRs and records of those runs matched the model as well.
    "target 2, DFT-spread, air rate", "``dfts_perf_target2``, ``perf_target2_dfts``", "20,000 cycles", "8,918 (LTE-A 4 × 1,200) and 9,159 (NR 1 × 3,240) cycles worst"
    "target 4, enable activity at one-third load", "``perf_target4`` seeds 0 to 3", "40% per unit", "table below"
 
+On the RTL of 4354a8d, with the skid buffers and registered readies of
+``aly_wr``, ``aly_llr``, ``aly_lin`` and the K-best array, seed 0 of the
+large build gives 158,339 cycles in ``perf_target1_k8`` and 375 cycles
+worst in ``perf_target2``.
+
 .. csv-table:: Target 4, ``make test`` (``perf_target4``), flop-weighted enable activity
    :header: "unit", "flop bits counted", "seed 0 (CP-OFDM, G = 2)", "seed 1 (CP-OFDM, G = 12)", "seed 2 (DFT-spread, G = 2)", "seed 3 (DFT-spread, G = 12)", "limit"
 
    "K-best engines together", "267,288", "3.8%", "3.8%", "3.8%", "3.8%", "40%"
    "``aly_qr``", "42,164", "8.9%", "2.2%", "0.9%", "0.9%", "40%"
    "``aly_idft``", "12,072", "0.0%", "0.0%", "27.0%", "27.0%", "40%"
+
+The ``aly_qr`` row is of the RTL of bad7e20. The RTL of cd4c444 counts
+33,968 flop bits in ``aly_qr`` (``units/aly_qr.rst``), and its activity has
+not been measured.
 
 At one-third load the credited load stays below the reset HIGH threshold,
 so ENGINE_MODE 0 feeds one engine and the other stays gated.
@@ -936,9 +954,13 @@ wall-clock times with the machine's cores pinned by ``taskset``, so
 
 The requirement is under 30 minutes on 8 cores and within 120 minutes on 2.
 The 2-core limit is met. ``.ci/run`` has not been measured on 8 cores on
-this RTL, so the 8-core aim is not shown. The top-level builds at ``-O2``
-take the largest part of ``make test`` (about 1,900 and 900 processor
-seconds for the large and small build).
+this RTL, so the 8-core aim is not shown.
+
+The coverage builds of the top-level testbench and of the ``qr`` and
+``mmse`` unit benches compile their hot code at ``-O1``, because that
+halves their build time and leaves their run times unchanged. A top-level build takes about 294
+processor seconds in the large build and 180 in the small build (5507dad).
+The ``idft``, ``white`` and arithmetic benches are built at ``-O2``.
 
 Both ``make test`` and ``make mutants`` run as jobs of one pool:
 
