@@ -20,15 +20,16 @@ unless a row names another source.
    "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle. ``.ci/run`` of d906dc0.", "CP-OFDM 3,019 cycles against 3,000"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
    "place and route (``make pnr``) fails", "Only three units are routed. The detailed router of every larger unit is expected to need more memory than a 7 GB run (from ``aly_wr`` up) or a 24 GB machine (from the small ``aly_llr`` up).", "large and small ``aly_pm`` and small ``aly_cfg`` pass at both corners (``implementation.rst``)"
-   "small ``aly_wr``, ``aly_llr`` and ``aly_lin`` miss setup after placement", "The failing paths end at output ports, and the port buffers that the flow places take 31 to 100 ps that ``syn/constraint.sdc`` does not budget.", "−78.3, −51.2 and −97.2 ps at the slow corner (db9bba7)"
+   "small ``aly_rd`` misses setup after placement", "On eb34009 the worst path runs from ``gate_open`` through an AND2 to ``m_axi_rready``. In the current RTL RREADY is driven from its flop alone, and the unit has not been placed again.", "−142.5 ps at the slow corner (eb34009)"
    "large ``aly_mmse`` has no netlist", "ABC maps its apply stage, one module of about 441,000 generic cells, for hours and with more than 9 GB. Its timing, boundaries, reset check and power are therefore not known.", "small ``aly_mmse`` meets 333 MHz with +103.9 ps"
-   "large build boundary check fails", "The ``aly_mmse`` netlist is missing.", "the other 136 connections fit, worst 1,780.0 ps against 2,800"
+   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and none of the large build have been made from the current RTL. The large ``aly_mmse`` has no netlist at all.", "small build passes with +752.5 ps (unit netlists of eb34009)"
+   "output check not run on the current RTL", "On the netlists of eb34009 ``make outputs`` fails on ``m_axi_arlen`` and ``m_axi_rready`` of ``aly_rd`` and ``m_axi_bready`` of ``aly_wr``. All three are driven from flops in the current RTL, and no netlists of it have been checked.", "three ports (eb34009)"
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "23 of 24 unit netlists pass the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
-   "boundary check before placement", "It adds slow-corner figures with ideal clocks. Wires are covered only by the 100 ps allowance, gated-clock skew and reset recovery are not timed, and hold is not added up.", "small build worst 2,127.8 ps"
+   "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +752.5 ps (eb34009)"
    "CI time on 8 cores not shown", "``.ci/run`` has not been measured on 8 cores on this RTL. The 2-core limit of 120 minutes is met.", "85 min 23 s on 2 cores (7030a4d), 33 min 53 s on 4 cores (bad7e20)"
    "``make formal`` near its time limit", "Proof times vary with the host. ``kb_seed_list`` and ``kb_level`` have reached the 600 s limit of ``scripts/formal.py``, and a time-out fails the target.", "57 s and 106 s"
-   "unbounded write-order proof not closed", "``dv/formal/wr_stream`` passes its base case, but its induction step is undecided after 2,400 s, so it stays outside CI. ``wr_order`` proves the write order to depth 11 and completion to depth 19.", "base case at depth 1"
+   "unbounded write-order proof not closed", "``dv/formal/wr_stream`` passes its base case, but its induction step is undecided after 2,400 s, so it stays outside CI. ``wr_order`` proves the write order to depth 11 and completion to depth 21.", "base case at depth 1"
    "record-after-response proof outside CI", "``dv/formal/wr_record`` passes by k-induction but takes longer than the 600 s limit. It covers the issue stage of ``aly_wr`` with two contexts.", "pass in 1,440 s"
    "K-best level and seed-rule proofs at small sizes only", "``kb_level`` is proved for 2 parents per store, K = 4 and 2 or 4 points, the seed rule at ``NUM_LAYERS`` 2 and K = 4. Larger sizes and the joining step between levels are left to simulation.", 
    "mutant M04 waived", "It lowers the busy of ``aly_rd_re`` only while ``aly_rd`` stays busy through the job's active context, which ``a_start_inactive`` and ``a_re_walk_active`` assert. A proof at the scope of ``aly_rd`` did not finish in 50 minutes.", 
@@ -37,7 +38,7 @@ unless a row names another source.
    "``aly_rd`` clocked while waiting for credit", "It keeps its gate open while it holds a paced job, so its flops and eight macros are clocked on 79.6% of the cycles of ``power_one_third``.", "14.6 mW of 69.7 mW"
    "power replay models", "The gate-level replay is a two-state zero-delay simulator that starts every flop at 0, checked against Icarus on ``aly_pm`` and ``aly_cfg`` over 3,000 cycles only.", "totals agree to 0.01%"
    "multipliers at a duty of 1/6", "20 in the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squared magnitudes and 28 in ``aly_qr`` are not shared, because two steps can ask for a root in one cycle.", 
-   "area left in ``aly_qr`` and ``aly_mmse``", "The squares of 40 norms in ``aly_qr`` and 20 magnitudes in ``aly_mmse`` use full multipliers, and every ``aly_qr`` step queues all rows of R for four layers, even in the small build.", "14,238 cells per step in the small build"
+   "area left in ``aly_mmse``", "The squares of its 20 magnitudes use full multipliers.", 
    "flop arrays over 4,096 bits", "The selection state of each K-best level stays in flops, because the top-two selection reads every parent on every cycle.", "12,110 bits per level"
    "``aly_mmse`` FIFOs in the large build", "The column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows, and their words already hold every lane, so packing cannot help.", "84 macros"
    "write-channel input paths", "``m_axi_wready`` and ``m_axi_awready`` feed ``aly_wr`` control logic directly, with no skid buffer.", 
@@ -49,8 +50,15 @@ unless a row names another source.
    "read-error flag of aborted jobs", "An ABORTED record does not report an earlier read error in FLAGS[8], because the end-of-job marker carries one status. ``interface.rst`` states this.", 
    "``aly_qr`` pass-through of jobs without QR", "The first RE of each group of a linear or single-layer job waits for the group's last channel column, because ``aly_qr`` must know whether an abort cut the group. The block rate is set by ``aly_mmse``, which waits for the same columns.", 
    "isolation checks by value", "The ``aly_mmse`` finish, apply and group inverse checkers compare register values of absent layers and antennas, so a load of an unchanged value passes them.", 
-   "interface rules without a top-level check", "The JOB_SEQ wrap at 2^32, the LOAD_HIGH edge after an RE and operand isolation cannot be seen at the ports. Registered outputs, ``test_en`` and channel priority are checked in part (``verification.rst``, Specification coverage).", 
-   "meetings not exercised", "A read accepted before its write is taken, a W1C in the cycle a refused register write sets RING_ERROR or COMP_ERROR, and a quiesce asked for during a reopen are not reached by the register master.", "closest W1C 3 cycles after the set"
+   "JOB_SEQ wrap not checked at the ports", "The wrap at 2^32 needs 2^35 cycles of traffic.", 
+   "LOAD_HIGH after an RE not checked at the ports", "The 5th edge after an RE is timed from an internal event that the ports do not show.", 
+   "operand isolation not checked at the ports", "``interface.rst`` gives no limit for it, so only the bound checkers see it.", 
+   "forced clocks of ``test_en`` not checked", "The ports do not show whether a gate is forced open. ``rule_test_en`` checks jobs, protocol and the gate rules with ``test_en`` high.", 
+   "channel priority inside a symbol of an unpaced job", "The ports do not show the staging space, so ``rule_channel_priority`` checks only symbols that start with both buffers empty. Its 16-cycle allowance after the header is the test's own figure.", 
+   "quiesce asked for during a reopen", "A reopen lasts at most 2 cycles, which is shorter than one register write, so the register master cannot reach it.", 
+   "set wins for RING_ERROR and COMP_ERROR", "Both are set by refused register writes, and the closest W1C the register master can place comes 3 cycles after the set.", "closest W1C 3 cycles after the set"
+   "start check of ``rule_comp_rd_start``", "The cycle in which a job start is checked shows at the ports only through JOB_SEQ.", 
+   "read accepted before its write is taken", "The register master does not reach this meeting.", 
    "abort outcome checked for certain cases only", "The ports do not show when the reader passes a job's input on, so a job in flight between the certain cases may complete either way. The tests check its record fields and stream prefix.", 
    "ports with ``test_en`` high", "The ports do not follow the same cycles as with ``test_en`` low, and ``interface.rst`` promises no cycle timing for ``test_en``, so ``rule_test_en`` reports the difference.", "first difference 457 to 1,875 cycles after reset"
    "unit stimulus of ``aly_qr``", "Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.", 
