@@ -119,7 +119,7 @@ finding without a fix is also listed in ``known_issues.rst``.
      - With 600 ps of input delay and 600 ps of output delay on every unit port, a unit can spend 2.3 ns after its last flop and the unit it drives another 2.3 ns before its first flop, so a path such as aly_llr to the K-best collector over ``array_llr_ready`` is allowed about 4.6 ns against a 2.9 ns cycle while both units meet their own timing.
      - high
      - Unit outputs are registered. The SDC gives every output 2,400 ps of output delay and every input 600 ps of input delay, which leaves 500 ps to the driving unit, 2,300 ps to the receiving unit and 100 ps for the wire. A ready that passes a unit without a flop, a gate open signal and a decoded busy take a budget pair whose two delays add up to the period.
-     - ``scripts/boundary.py``, run by ``make synth``, adds the OpenSTA figures of the driving unit, the glue and the receiving unit along every connection of ``aly_top`` and ``aly_top_small`` and fails above 2,800 ps. Each unit's own timing checks its share of every pair
+     - ``scripts/boundary.py``, run by ``make synth``, times the glue of ``aly_top`` and ``aly_top_small`` in OpenSTA with a timing model of every unit linked in, and fails on any path with less slack than the 100 ps wire allowance. ``make outputs`` lists every top output that passes logic after its last flop. Each unit's own timing checks its share of every pair
    * - R19
      - Two carriers on air at once. Reads and input credit are in job order, so with one job per symbol in the order the symbols end, a symbol that ends later cannot be credited before every record of the job ahead of it. An NR 1 × 3,240 DFT-spread symbol queued behind a CP-OFDM symbol is then read in one burst of about 3,500 beats after its end, and a CP-OFDM symbol that ends after a DFT-spread symbol waits at the reader for that job's records.
      - high

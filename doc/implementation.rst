@@ -5,17 +5,17 @@ The block is implemented unit by unit on the ASAP7 PDK with the stock
 OpenROAD flow. Each unit is synthesized, placed and routed on its own from
 one configuration (``syn/config.mk``) and one set of constraints
 (``syn/constraint.sdc``), and the connections between units are timed in
-OpenSTA with a timing model of every unit linked into the glue netlist. A whole build is not
-synthesized or routed as one netlist, because both builds are far past
-40,000 cells (``aly_qr`` and each K-best engine of the large build hold over
+OpenSTA with a timing model of every unit linked into the glue netlist. A
+whole build is not synthesized or routed as one netlist, because both
+builds are far past 40,000 cells (``aly_qr`` and each K-best engine of the large build hold over
 a million).
 
 Every figure in this document names the command that measured it and the
-commit it came from, and it holds for the RTL of that commit. The RTL of
-``aly_rd``, ``aly_wr``, ``aly_llr``, ``aly_lin``, the K-best dispatcher and
-collector and ``aly_qr`` differs from that of some of the commits given, so
-a row of those units describes the current RTL only where its commit is
-4354a8d or later.
+commit it came from, and it holds for the RTL of that commit. A row whose
+commit is older than the current RTL of its unit gives figures of that
+older RTL. The current RTL of ``aly_rd`` is that of 6ee7e67, of ``aly_qr``
+that of cd4c444, and of ``aly_wr``, ``aly_llr``, ``aly_lin`` and the K-best
+dispatcher and collector that of 4354a8d.
 
 Synthesis
 ---------

@@ -13,8 +13,9 @@ Structure
 
 The input is taken into a two-entry skid buffer, and a list is processed
 from the buffer's head in chunks of five entries, one chunk per cycle. The
-item stays at the head until its last chunk has been issued. Chunks of one item follow each other
-on consecutive cycles and are folded into one set of running minima.
+item stays at the head until its last chunk has been issued. Chunks of one
+item follow each other on consecutive cycles and are folded into one set of
+running minima.
 
 .. csv-table::
    :header: "chunk", "list entries"
