@@ -215,16 +215,15 @@ earlier netlists:
 
    make outputs-small NETLISTS=build/syn/small
 
-On the netlists of eb34009 the check fails on the three ports below. All
-three are driven from flops in the current RTL, and the check has not been
-run on netlists of it.
+On the small build the check passes: all 36 outputs of ``aly_top_small``
+come from flops or constants, and the three ``s_axil`` READY outputs pass
+one AND with ``rst_n``. The netlists of ``aly_rd`` and ``aly_wr`` were
+those of 68836af and those of ``aly_cfg`` and ``aly_pm``, whose RTL did
+not change after it, those of eb34009. The large build was not checked.
 
-.. csv-table:: Output check (``make outputs``), unit netlists of eb34009
-   :header: "unit", "port", "logic after the flop", "current RTL"
+.. code-block:: sh
 
-   "``aly_rd``", "``m_axi_arlen``", "decrement", "ARLEN is held in its flop as the AXI length (6ee7e67)"
-   "``aly_rd``", "``m_axi_rready``", "AND with ``gate_open``", "the flop alone (6ee7e67)"
-   "``aly_wr``", "``m_axi_bready``", "AND with ``gate_open``", "the flop alone (e1de2e9)"
+   scripts/output_flops.py small <out> <eb34009 work> <68836af work>
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -255,8 +254,8 @@ large engine).
    "``aly_kb``", "large", "1,132,327", "163,843", "125,930", 66, 176, "+72.1", "``occupancy_q`` to ``busy``", "d1f54d0"
    "``aly_cfg``", "small", "12,479", "2,693", "3,210", 2, 0, "+74.9", "``rst_n`` to ``s_axil_arready``", "7316cf3"
    "``aly_pm``", "small", "5,010", 635, 458, 0, 1, "+87.2", "``unit_gate_open``", "7316cf3"
-   "``aly_rd``", "small", "86,395", "12,595", "6,245", 8, 26, "+74.5", "``gate_open`` to ``m_axi_rready``", "7316cf3"
-   "``aly_wr``", "small", "30,012", "4,901", "4,301", 12, 2, "+70.0", "``gate_open`` to ``m_axi_bready``", "7316cf3"
+   "``aly_rd``", "small", "86,421", "12,602", "6,246", 8, 26, "+111.9", "``u_re.u_out`` read pointer to ``rd_re_item``", "68836af"
+   "``aly_wr``", "small", "31,740", "5,124", "4,593", 12, 2, "+373.6", "``wr_cfg_done_valid``", "68836af"
    "``aly_llr``", "small", "60,669", "7,607", "5,507", 0, 16, "+77.5", "``llr_wr_ready`` to ``array_llr_ready``", "7316cf3"
    "``aly_lin``", "small", "85,337", "10,563", "4,908", 0, 36, "+68.7", "``lin_disp_item``", "7316cf3"
    "``aly_mmse``", "small", "379,152", "47,798", "15,409", 14, 104, "+103.9", "``rd_mmse_chan_item`` to ``rd_mmse_chan_ready``", "7316cf3"

@@ -23,7 +23,7 @@ unless a row names another source.
    "small ``aly_rd`` misses setup after placement", "On eb34009 the worst path runs from ``gate_open`` through an AND2 to ``m_axi_rready``. In the current RTL RREADY is driven from its flop alone, and the unit has not been placed again.", "−142.5 ps at the slow corner (eb34009)"
    "large ``aly_mmse`` has no netlist", "ABC maps its apply stage, one module of about 441,000 generic cells, for hours and with more than 9 GB. Its timing, boundaries, reset check and power are therefore not known.", "small ``aly_mmse`` meets 333 MHz with +103.9 ps"
    "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and none of the large build have been made from the current RTL. The large ``aly_mmse`` has no netlist at all.", "small build passes with +752.5 ps (unit netlists of eb34009)"
-   "output check not run on the current RTL", "On the netlists of eb34009 ``make outputs`` fails on ``m_axi_arlen`` and ``m_axi_rready`` of ``aly_rd`` and ``m_axi_bready`` of ``aly_wr``. All three are driven from flops in the current RTL, and no netlists of it have been checked.", "three ports (eb34009)"
+   "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). No large unit netlists were made on the current RTL.", "small build: 36 of 36 outputs from flops"
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "23 of 24 unit netlists pass the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
    "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +752.5 ps (eb34009)"
