@@ -42,6 +42,7 @@ rtl/qr/aly_qr_update.sv
 rtl/qr/aly_recip.sv
 rtl/qr/aly_rsqrt.sv
 rtl/mmse/aly_mmse.sv
+rtl/mmse/aly_mmse_products.sv
 rtl/mmse/aly_mmse_apply.sv
 rtl/mmse/aly_mmse_finish.sv
 rtl/mmse/aly_mmse_ginv.sv

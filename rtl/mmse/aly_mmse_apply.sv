@@ -34,6 +34,8 @@ module aly_mmse_apply
   localparam int unsigned EQ_TERM_W = EQ_PRODUCT_W + 1;
   localparam int unsigned EQ_SUM_W = EQ_TERM_W + 2;
   localparam int unsigned EQ_SHIFT = VINV_FRAC + PROJ_FRAC - EQ_FRAC;
+  localparam int unsigned PROJECTION_PRODUCTS = 4 * HALF;
+  localparam int unsigned EQ_PRODUCTS = 2 * NUM_LAYERS * (NUM_LAYERS + 1);
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [PARTIAL_W-1:0] partial_t;
@@ -66,6 +68,20 @@ module aly_mmse_apply
   proj_cplx_t [LAYERS_MAX-1:0] proj_s4_q;
   eq_product_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0][3:0] eq_product_s5_q;
   eq_term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0][1:0] eq_term_s6_q;
+
+  logic [NUM_LAYERS-1:0] product_load;
+  logic [NUM_LAYERS-1:0][PROJECTION_PRODUCTS-1:0][WEIGHT_W-1:0] product_weight;
+  logic [NUM_LAYERS-1:0][PROJECTION_PRODUCTS-1:0][SAMPLE_W-1:0] product_sample;
+  logic [NUM_LAYERS-1:0][PROJECTION_PRODUCTS-1:0][PRODUCT_W-1:0] product_array_q;
+  logic [EQ_PRODUCTS-1:0] eq_load;
+  logic [EQ_PRODUCTS-1:0][VINV_W-1:0] eq_left;
+  logic [EQ_PRODUCTS-1:0][PROJ_W-1:0] eq_right;
+  logic [EQ_PRODUCTS-1:0][EQ_PRODUCT_W-1:0] eq_array_q;
+
+  // position of entry (row, col) in the upper triangle of the build's layers
+  function automatic int unsigned row_entry(int unsigned row, int unsigned col);
+    return row * NUM_LAYERS - row * (row - 1) / 2 + col - row;
+  endfunction
 
   function automatic proj_t round_proj(partial_t sum);
     partial_t rounded;
@@ -227,20 +243,49 @@ module aly_mmse_apply
   // project onto the weights, u = B^H y, antennas of the lower half first
   assign product_half = tag_q[1].valid && tag_q[1].data;
 
-  always_ff @(posedge clk) begin
-    if ((tag_q[0].valid && tag_q[0].data) || product_half) begin
-      for (int j = 0; j < NUM_LAYERS; j++) begin
-        for (int k = 0; k < HALF; k++) begin
-          if (j < int'(context_s0_q.layers)) begin
-            weight_cplx_t weight;
-            sample_cplx_t sample;
-            weight = weight_q[int'(product_half)*HALF+k][j];
-            sample = y_s0_q[int'(product_half)*HALF+k];
-            product_s1_q[j][k][0] <= weight.re * sample.re;
-            product_s1_q[j][k][1] <= weight.im * sample.im;
-            product_s1_q[j][k][2] <= weight.re * sample.im;
-            product_s1_q[j][k][3] <= weight.im * sample.re;
-          end
+  always_comb begin
+    for (int j = 0; j < NUM_LAYERS; j++) begin
+      product_load[j] = ((tag_q[0].valid && tag_q[0].data) || product_half)
+          && j < int'(context_s0_q.layers);
+      for (int k = 0; k < HALF; k++) begin
+        weight_cplx_t weight;
+        sample_cplx_t sample;
+        weight = weight_q[int'(product_half)*HALF+k][j];
+        sample = y_s0_q[int'(product_half)*HALF+k];
+        product_weight[j][4*k+0] = weight.re;
+        product_sample[j][4*k+0] = sample.re;
+        product_weight[j][4*k+1] = weight.im;
+        product_sample[j][4*k+1] = sample.im;
+        product_weight[j][4*k+2] = weight.re;
+        product_sample[j][4*k+2] = sample.im;
+        product_weight[j][4*k+3] = weight.im;
+        product_sample[j][4*k+3] = sample.re;
+      end
+    end
+  end
+
+  // The product arrays are modules of their own, so that synthesis keeps
+  // them as hierarchy and maps each apart from the sums.
+  for (genvar j = 0; j < NUM_LAYERS; j++) begin : g_projection
+    aly_mmse_products #(
+        .COUNT  (PROJECTION_PRODUCTS),
+        .LEFT_W (WEIGHT_W),
+        .RIGHT_W(SAMPLE_W)
+    ) u_products (
+        .clk      (clk),
+        .load     ({PROJECTION_PRODUCTS{product_load[j]}}),
+        .left     (product_weight[j]),
+        .right    (product_sample[j]),
+        .product_q(product_array_q[j])
+    );
+  end
+
+  always_comb begin
+    product_s1_q = '0;
+    for (int j = 0; j < NUM_LAYERS; j++) begin
+      for (int k = 0; k < HALF; k++) begin
+        for (int part = 0; part < 4; part++) begin
+          product_s1_q[j][k][part] = product_t'(product_array_q[j][4*k+part]);
         end
       end
     end
@@ -297,17 +342,44 @@ module aly_mmse_apply
     end
   end
 
-  // apply the inverse factor, x = V u
-  always_ff @(posedge clk) begin
-    if (tag_q[4].valid && tag_q[4].data) begin
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        for (int j = l; j < NUM_LAYERS; j++) begin
-          if (j < int'(context_s4_q.layers)) begin
-            eq_product_s5_q[l][j][0] <= context_s4_q.v[tri_index(l, j)].re * proj_s4_q[j].re;
-            eq_product_s5_q[l][j][1] <= context_s4_q.v[tri_index(l, j)].im * proj_s4_q[j].im;
-            eq_product_s5_q[l][j][2] <= context_s4_q.v[tri_index(l, j)].re * proj_s4_q[j].im;
-            eq_product_s5_q[l][j][3] <= context_s4_q.v[tri_index(l, j)].im * proj_s4_q[j].re;
-          end
+  // apply the inverse factor, x = V u, one product array per row of V
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        vinv_cplx_t  vinv;
+        int unsigned base;
+        vinv = context_s4_q.v[tri_index(l, j)];
+        base = 4 * row_entry(l, j);
+        eq_left[base+:4] = {vinv.im, vinv.re, vinv.im, vinv.re};
+        eq_right[base+:4] = {proj_s4_q[j].re, proj_s4_q[j].im, proj_s4_q[j].im, proj_s4_q[j].re};
+        eq_load[base+:4] = {4{tag_q[4].valid && tag_q[4].data && j < int'(context_s4_q.layers)}};
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_equalizer
+    localparam int unsigned BASE = 4 * row_entry(l, l);
+    localparam int unsigned COUNT = 4 * (NUM_LAYERS - l);
+
+    aly_mmse_products #(
+        .COUNT  (COUNT),
+        .LEFT_W (VINV_W),
+        .RIGHT_W(PROJ_W)
+    ) u_products (
+        .clk      (clk),
+        .load     (eq_load[BASE+:COUNT]),
+        .left     (eq_left[BASE+:COUNT]),
+        .right    (eq_right[BASE+:COUNT]),
+        .product_q(eq_array_q[BASE+:COUNT])
+    );
+  end
+
+  always_comb begin
+    eq_product_s5_q = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        for (int part = 0; part < 4; part++) begin
+          eq_product_s5_q[l][j][part] = eq_product_t'(eq_array_q[4*row_entry(l, j)+part]);
         end
       end
     end

@@ -26,6 +26,7 @@ module aly_mmse_finish
   localparam int unsigned WEIGHT_SHIFT = SAMPLE_FRAC + VINV_FRAC - WEIGHT_FRAC;
   localparam int unsigned BIAS_SHIFT = VINV_FRAC - BIAS_FRAC;
   localparam int unsigned RECIP_PHASE = 3;
+  localparam int unsigned ENTRIES = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
   localparam logic [DIAG_W-1:0] DIAG_ONE = DIAG_W'(1) << VINV_FRAC;
   // 1/d with 24 fraction bits gives the gain as Y * 2^(15-E)
   localparam int unsigned GAIN_EXP_BASE = VINV_FRAC + GAIN_FRAC - RECIP_MANT_W + 1;
@@ -52,9 +53,22 @@ module aly_mmse_finish
   logic [$clog2(PAIRS)-1:0] weight_pair_q;
   weight_cplx_t [ANTENNAS_MAX-1:0][LAYERS_MAX-1:0] weight_q;
 
+  logic [2*ENTRIES-1:0] square_load;
+  logic [2*ENTRIES-1:0][VINV_W-1:0] square_operand;
+  logic [2*ENTRIES-1:0][SQUARE_W-1:0] square_array_q;
+  logic [1:0][4*ENTRIES-1:0] weight_load;
+  logic [1:0][4*ENTRIES-1:0][SAMPLE_W-1:0] weight_left;
+  logic [1:0][4*ENTRIES-1:0][VINV_W-1:0] weight_right;
+  logic [1:0][4*ENTRIES-1:0][WEIGHT_PRODUCT_W-1:0] weight_array_q;
+
   logic [NUM_LAYERS-1:0] recip_valid;
   logic [RECIP_MANT_W-1:0] recip_mant[NUM_LAYERS];
   logic signed [ARITH_EXP_W-1:0] recip_exp[NUM_LAYERS];
+
+  // position of entry (row, col) in the upper triangle of the build's layers
+  function automatic int unsigned row_entry(int unsigned row, int unsigned col);
+    return row * NUM_LAYERS - row * (row - 1) / 2 + col - row;
+  endfunction
 
   function automatic weight_t round_weight(weight_sum_t sum);
     weight_sum_t rounded;
@@ -122,17 +136,42 @@ module aly_mmse_finish
   end
 
   // squared magnitudes of the inverse rows
-  always_ff @(posedge clk) begin
-    if (start) begin
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        for (int j = l; j < NUM_LAYERS; j++) begin
-          if (j < int'(columns.layers)) begin
-            square_s1_q[l][j][0] <= square_t'(square_signed_t'(vinv[l][j].re)
-              * square_signed_t'(vinv[l][j].re));
-            square_s1_q[l][j][1] <= square_t'(square_signed_t'(vinv[l][j].im)
-                * square_signed_t'(vinv[l][j].im));
-          end
-        end
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        int unsigned base;
+        base = 2 * row_entry(l, j);
+        square_operand[base+:2] = {vinv[l][j].im, vinv[l][j].re};
+        square_load[base+:2] = {2{start && j < int'(columns.layers)}};
+      end
+    end
+  end
+
+  // The product arrays are modules of their own, so that synthesis keeps
+  // them as hierarchy and maps each apart from the sums.
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_square
+    localparam int unsigned BASE = 2 * row_entry(l, l);
+    localparam int unsigned COUNT = 2 * (NUM_LAYERS - l);
+
+    aly_mmse_products #(
+        .COUNT  (COUNT),
+        .LEFT_W (VINV_W),
+        .RIGHT_W(VINV_W)
+    ) u_products (
+        .clk      (clk),
+        .load     (square_load[BASE+:COUNT]),
+        .left     (square_operand[BASE+:COUNT]),
+        .right    (square_operand[BASE+:COUNT]),
+        .product_q(square_array_q[BASE+:COUNT])
+    );
+  end
+
+  always_comb begin
+    square_s1_q = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        square_s1_q[l][j][0] = square_array_q[2*row_entry(l, j)];
+        square_s1_q[l][j][1] = square_array_q[2*row_entry(l, j)+1];
       end
     end
   end
@@ -216,19 +255,51 @@ module aly_mmse_finish
   end
 
   // weights B = H V, one antenna pair per cycle
-  always_ff @(posedge clk) begin
-    if (|pair_q) begin
-      for (int side = 0; side < 2; side++) begin
-        for (int k = 0; k < NUM_LAYERS; k++) begin
-          for (int j = k; j < NUM_LAYERS; j++) begin
-            if (j < int'(group_layers_q)) begin
-              sample_cplx_t h;
-              h = columns.h[k][2*int'(pair_index(pair_q))+side];
-              weight_product_q[side][k][j][0] <= h.re * vinv[k][j].re;
-              weight_product_q[side][k][j][1] <= h.im * vinv[k][j].im;
-              weight_product_q[side][k][j][2] <= h.re * vinv[k][j].im;
-              weight_product_q[side][k][j][3] <= h.im * vinv[k][j].re;
-            end
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < NUM_LAYERS; k++) begin
+        for (int j = k; j < NUM_LAYERS; j++) begin
+          sample_cplx_t h;
+          int unsigned  base;
+          h = columns.h[k][2*int'(pair_index(pair_q))+side];
+          base = 4 * row_entry(k, j);
+          weight_left[side][base+:4] = {h.im, h.re, h.im, h.re};
+          weight_right[side][base+:4] = {
+            vinv[k][j].re, vinv[k][j].im, vinv[k][j].im, vinv[k][j].re
+          };
+          weight_load[side][base+:4] = {4{(|pair_q) && j < int'(group_layers_q)}};
+        end
+      end
+    end
+  end
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    for (genvar k = 0; k < NUM_LAYERS; k++) begin : g_weight
+      localparam int unsigned BASE = 4 * row_entry(k, k);
+      localparam int unsigned COUNT = 4 * (NUM_LAYERS - k);
+
+      aly_mmse_products #(
+          .COUNT  (COUNT),
+          .LEFT_W (SAMPLE_W),
+          .RIGHT_W(VINV_W)
+      ) u_products (
+          .clk      (clk),
+          .load     (weight_load[side][BASE+:COUNT]),
+          .left     (weight_left[side][BASE+:COUNT]),
+          .right    (weight_right[side][BASE+:COUNT]),
+          .product_q(weight_array_q[side][BASE+:COUNT])
+      );
+    end
+  end
+
+  always_comb begin
+    weight_product_q = '0;
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < NUM_LAYERS; k++) begin
+        for (int j = k; j < NUM_LAYERS; j++) begin
+          for (int part = 0; part < 4; part++) begin
+            weight_product_q[side][k][j][part] =
+                weight_product_t'(weight_array_q[side][4*row_entry(k, j)+part]);
           end
         end
       end

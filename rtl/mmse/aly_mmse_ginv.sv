@@ -52,6 +52,10 @@ module aly_mmse_ginv
   sum_cplx_t [OFF_DIAG_MAX-1:0] sum_q;
   sum_cplx_t [OFF_DIAG_MAX-1:0] sum_next;
   logic [OFF_DIAG_MAX-1:0] sum_load;
+  logic [4*LANES-1:0] product_load;
+  logic [4*LANES-1:0][VINV_W-1:0] product_left;
+  logic [4*LANES-1:0][VINV_W-1:0] product_right;
+  logic [4*LANES-1:0][PRODUCT_W-1:0] product_array_q;
 
   // Term t of the products V_ik conj(V_jk), i < j <= k. The terms run in
   // rounds of k - j, and within a round in the order of (i, j), so the two
@@ -125,21 +129,43 @@ module aly_mmse_ginv
   end
 
   // multiply two terms per cycle while the inverse factor is held
-  always_ff @(posedge clk) begin
+  always_comb begin
+    product_load  = '0;
+    product_left  = '0;
+    product_right = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      if (select[cycle]) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (term_valid[cycle][lane]) begin
-            vinv_cplx_t left;
-            vinv_cplx_t right;
-            left  = vinv[term_field(LANES*cycle+lane, 0)][term_field(LANES*cycle+lane, 2)];
-            right = vinv[term_field(LANES*cycle+lane, 1)][term_field(LANES*cycle+lane, 2)];
-            product_q[lane][0] <= product_t'(left.re) * product_t'(right.re);
-            product_q[lane][1] <= product_t'(left.im) * product_t'(right.im);
-            product_q[lane][2] <= product_t'(left.im) * product_t'(right.re);
-            product_q[lane][3] <= product_t'(left.re) * product_t'(right.im);
-          end
+      for (int lane = 0; lane < LANES; lane++) begin
+        vinv_cplx_t left;
+        vinv_cplx_t right;
+        left  = vinv[term_field(LANES*cycle+lane, 0)][term_field(LANES*cycle+lane, 2)];
+        right = vinv[term_field(LANES*cycle+lane, 1)][term_field(LANES*cycle+lane, 2)];
+        if (select[cycle] && term_valid[cycle][lane]) begin
+          product_load[4*lane+:4]  = '1;
+          product_left[4*lane+:4]  = {left.re, left.im, left.im, left.re};
+          product_right[4*lane+:4] = {right.im, right.re, right.im, right.re};
         end
+      end
+    end
+  end
+
+  // The product array is a module of its own, so that synthesis keeps it
+  // as hierarchy and maps it apart from the sums.
+  aly_mmse_products #(
+      .COUNT  (4 * LANES),
+      .LEFT_W (VINV_W),
+      .RIGHT_W(VINV_W)
+  ) u_products (
+      .clk      (clk),
+      .load     (product_load),
+      .left     (product_left),
+      .right    (product_right),
+      .product_q(product_array_q)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < 4; part++) begin
+        product_q[lane][part] = product_t'(product_array_q[4*lane+part]);
       end
     end
   end

@@ -25,6 +25,7 @@ module aly_mmse_gram
   localparam int unsigned PARTIALS = 4;
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
   localparam int unsigned PARTIAL_W = PRODUCT_W + 3;
+  localparam int unsigned UNIT_PRODUCTS = 4 * NUM_ANTENNAS;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [PARTIAL_W-1:0] partial_t;
@@ -53,6 +54,9 @@ module aly_mmse_gram
   logic start_q;
   layer_count_t matrix_layers_q;
   logic [LAYERS_MAX-1:0] matrix_load;
+  logic [UNITS-1:0][UNIT_PRODUCTS-1:0][SAMPLE_W-1:0] product_left;
+  logic [UNITS-1:0][UNIT_PRODUCTS-1:0][SAMPLE_W-1:0] product_right;
+  logic [UNITS-1:0][UNIT_PRODUCTS-1:0][PRODUCT_W-1:0] product_array_q;
 
   // columns of the current group, antennas of the build only
   always_ff @(posedge clk) begin
@@ -102,18 +106,41 @@ module aly_mmse_gram
   end
 
   // multiply
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int unit = 0; unit < UNITS; unit++) begin
-      if (issue_tag[unit].valid) begin
-        for (int ant = 0; ant < NUM_ANTENNAS; ant++) begin
-          product_s1_q[unit][ant][0] <= column_q[issue_tag[unit].row][ant].re
-              * column_q[issue_col_q][ant].re;
-          product_s1_q[unit][ant][1] <= column_q[issue_tag[unit].row][ant].im
-              * column_q[issue_col_q][ant].im;
-          product_s1_q[unit][ant][2] <= column_q[issue_tag[unit].row][ant].re
-              * column_q[issue_col_q][ant].im;
-          product_s1_q[unit][ant][3] <= column_q[issue_tag[unit].row][ant].im
-              * column_q[issue_col_q][ant].re;
+      for (int ant = 0; ant < NUM_ANTENNAS; ant++) begin
+        sample_cplx_t row;
+        sample_cplx_t col;
+        row = column_q[issue_tag[unit].row][ant];
+        col = column_q[issue_col_q][ant];
+        product_left[unit][4*ant+:4] = {row.im, row.re, row.im, row.re};
+        product_right[unit][4*ant+:4] = {col.re, col.im, col.im, col.re};
+      end
+    end
+  end
+
+  // The product arrays are modules of their own, so that synthesis keeps
+  // them as hierarchy and maps each apart from the sums.
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    aly_mmse_products #(
+        .COUNT  (UNIT_PRODUCTS),
+        .LEFT_W (SAMPLE_W),
+        .RIGHT_W(SAMPLE_W)
+    ) u_products (
+        .clk      (clk),
+        .load     ({UNIT_PRODUCTS{issue_tag[unit].valid}}),
+        .left     (product_left[unit]),
+        .right    (product_right[unit]),
+        .product_q(product_array_q[unit])
+    );
+  end
+
+  always_comb begin
+    product_s1_q = '0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      for (int ant = 0; ant < NUM_ANTENNAS; ant++) begin
+        for (int part = 0; part < 4; part++) begin
+          product_s1_q[unit][ant][part] = product_t'(product_array_q[unit][4*ant+part]);
         end
       end
     end
