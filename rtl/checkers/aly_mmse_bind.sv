@@ -78,7 +78,6 @@ bind aly_mmse_gram aly_mmse_gram_checker #(
 bind aly_mmse_finish aly_mmse_finish_checker #(
     .NUM_LAYERS      (NUM_LAYERS),
     .NUM_ANTENNAS    (NUM_ANTENNAS),
-    .SQUARE_W        (SQUARE_W),
     .TERM_W          (TERM_W),
     .WEIGHT_PRODUCT_W(WEIGHT_PRODUCT_W)
 ) u_checker (
@@ -92,7 +91,6 @@ bind aly_mmse_finish aly_mmse_finish_checker #(
     .weight_load        (weight_round_q),
     .start_layers       (columns.layers),
     .group_layers       (group_layers_q),
-    .square_s1_q        (square_s1_q),
     .term_s2_q          (term_s2_q),
     .diag               (diag),
     .bias_q             (bias_q),

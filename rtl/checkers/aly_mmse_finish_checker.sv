@@ -6,7 +6,6 @@ module aly_mmse_finish_checker
 #(
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
     parameter int unsigned NUM_ANTENNAS = ANTENNAS_MAX,
-    parameter int unsigned SQUARE_W = 2 * VINV_W,
     parameter int unsigned TERM_W = 2 * VINV_W + 1 - VINV_FRAC,
     parameter int unsigned WEIGHT_PRODUCT_W = SAMPLE_W + VINV_W
 ) (
@@ -20,7 +19,6 @@ module aly_mmse_finish_checker
     input logic weight_load,
     input layer_count_t start_layers,
     input layer_count_t group_layers,
-    input logic [LAYERS_MAX-1:0][LAYERS_MAX-1:0][1:0][SQUARE_W-1:0] square_s1_q,
     input logic [LAYERS_MAX-1:0][LAYERS_MAX-1:0][TERM_W-1:0] term_s2_q,
     input logic [LAYERS_MAX-1:0][DIAG_W-1:0] diag,
     input bias_t [LAYERS_MAX-1:0] bias_q,
@@ -35,9 +33,9 @@ module aly_mmse_finish_checker
       a_absent_square :
       assert property (@(posedge clk) disable iff (!rst_n)
           start && j >= int'(start_layers) |=> $stable(
-          square_s1_q[i][j]
+          weight_product_q[0][i][j]
       ))
-      else $error("aly_mmse: square of absent layer %0d loaded", j);
+      else $error("aly_mmse: square products of absent layer %0d loaded", j);
 
       a_absent_term :
       assert property (@(posedge clk) disable iff (!rst_n)

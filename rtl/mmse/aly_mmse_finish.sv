@@ -26,13 +26,13 @@ module aly_mmse_finish
   localparam int unsigned WEIGHT_SHIFT = SAMPLE_FRAC + VINV_FRAC - WEIGHT_FRAC;
   localparam int unsigned BIAS_SHIFT = VINV_FRAC - BIAS_FRAC;
   localparam int unsigned RECIP_PHASE = 3;
+  localparam int unsigned SPLIT = VINV_W - SAMPLE_W;
   localparam int unsigned ENTRIES = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
   localparam logic [DIAG_W-1:0] DIAG_ONE = DIAG_W'(1) << VINV_FRAC;
   // 1/d with 24 fraction bits gives the gain as Y * 2^(15-E)
   localparam int unsigned GAIN_EXP_BASE = VINV_FRAC + GAIN_FRAC - RECIP_MANT_W + 1;
 
-  typedef logic [SQUARE_W-1:0] square_t;
-  typedef logic signed [SQUARE_W-1:0] square_signed_t;
+  typedef logic signed [SQUARE_W+1:0] square_sum_t;
   typedef logic [TERM_W-1:0] term_t;
   typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
   typedef logic signed [WEIGHT_PRODUCT_W+2:0] weight_sum_t;
@@ -40,7 +40,7 @@ module aly_mmse_finish
   logic [FINISH_LATENCY:1] phase_q;
   logic [PAIRS-1:0] pair_q;
 
-  square_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0][1:0] square_s1_q;
+  term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_next;
   term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_s2_q;
   logic [DIAG_W-1:0] diag_s3_q[LAYERS_MAX];
   bias_t [LAYERS_MAX-1:0] bias_q;
@@ -53,9 +53,6 @@ module aly_mmse_finish
   logic [$clog2(PAIRS)-1:0] weight_pair_q;
   weight_cplx_t [ANTENNAS_MAX-1:0][LAYERS_MAX-1:0] weight_q;
 
-  logic [2*ENTRIES-1:0] square_load;
-  logic [2*ENTRIES-1:0][VINV_W-1:0] square_operand;
-  logic [2*ENTRIES-1:0][SQUARE_W-1:0] square_array_q;
   logic [1:0][4*ENTRIES-1:0] weight_load;
   logic [1:0][4*ENTRIES-1:0][SAMPLE_W-1:0] weight_left;
   logic [1:0][4*ENTRIES-1:0][VINV_W-1:0] weight_right;
@@ -68,6 +65,24 @@ module aly_mmse_finish
   // position of entry (row, col) in the upper triangle of the build's layers
   function automatic int unsigned row_entry(int unsigned row, int unsigned col);
     return row * NUM_LAYERS - row * (row - 1) / 2 + col - row;
+  endfunction
+
+  // upper and lower part of an inverse entry as weight multiplier operands
+  function automatic sample_t split_high(vinv_t value);
+    return sample_t'(value >>> SPLIT);
+  endfunction
+
+  function automatic sample_t split_low(logic [SPLIT-1:0] bits);
+    return sample_t'({1'b0, bits});
+  endfunction
+
+  // rnd_24(re^2 + im^2) from the four split products of an entry
+  function automatic term_t square_term(weight_product_t [3:0] products);
+    square_sum_t sum;
+    sum = (square_sum_t'(products[0]) <<< SPLIT) + square_sum_t'(products[3])
+        + (square_sum_t'(products[1]) <<< SPLIT) + square_sum_t'(products[2])
+        + square_sum_t'(1 << (VINV_FRAC - 1));
+    return term_t'(sum >>> VINV_FRAC);
   endfunction
 
   function automatic weight_t round_weight(weight_sum_t sum);
@@ -135,43 +150,15 @@ module aly_mmse_finish
     end
   end
 
-  // squared magnitudes of the inverse rows
+  // Each squared component of the inverse factor is formed on two weight
+  // multipliers of side 0 in the cycle of the start, when they are idle,
+  // as V^2 = (V >> SPLIT) * V * 2^SPLIT + V[SPLIT-1:0] * V. The sum is
+  // exact, so the diagonal is the same as with squarers of its own.
   always_comb begin
+    term_next = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       for (int j = l; j < NUM_LAYERS; j++) begin
-        int unsigned base;
-        base = 2 * row_entry(l, j);
-        square_operand[base+:2] = {vinv[l][j].im, vinv[l][j].re};
-        square_load[base+:2] = {2{start && j < int'(columns.layers)}};
-      end
-    end
-  end
-
-  // The product arrays are modules of their own, so that synthesis keeps
-  // them as hierarchy and maps each apart from the sums.
-  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_square
-    localparam int unsigned BASE = 2 * row_entry(l, l);
-    localparam int unsigned COUNT = 2 * (NUM_LAYERS - l);
-
-    aly_mmse_products #(
-        .COUNT  (COUNT),
-        .LEFT_W (VINV_W),
-        .RIGHT_W(VINV_W)
-    ) u_products (
-        .clk      (clk),
-        .load     (square_load[BASE+:COUNT]),
-        .left     (square_operand[BASE+:COUNT]),
-        .right    (square_operand[BASE+:COUNT]),
-        .product_q(square_array_q[BASE+:COUNT])
-    );
-  end
-
-  always_comb begin
-    square_s1_q = '0;
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      for (int j = l; j < NUM_LAYERS; j++) begin
-        square_s1_q[l][j][0] = square_array_q[2*row_entry(l, j)];
-        square_s1_q[l][j][1] = square_array_q[2*row_entry(l, j)+1];
+        term_next[l][j] = square_term(weight_product_q[0][l][j]);
       end
     end
   end
@@ -181,9 +168,7 @@ module aly_mmse_finish
       for (int l = 0; l < NUM_LAYERS; l++) begin
         for (int j = l; j < NUM_LAYERS; j++) begin
           if (j < int'(group_layers_q)) begin
-            term_s2_q[l][j] <= term_t'(((SQUARE_W + 1)'(square_s1_q[l][j][0])
-              + (SQUARE_W + 1)'(square_s1_q[l][j][1])
-              + (SQUARE_W + 1)'(1 << (VINV_FRAC - 1))) >> VINV_FRAC);
+            term_s2_q[l][j] <= term_next[l][j];
           end
         end
       end
@@ -264,10 +249,21 @@ module aly_mmse_finish
           h = columns.h[k][2*int'(pair_index(pair_q))+side];
           base = 4 * row_entry(k, j);
           weight_left[side][base+:4] = {h.im, h.re, h.im, h.re};
+          if (side == 0 && start) begin
+            weight_left[side][base+:4] = {
+              split_low(vinv[k][j].re[SPLIT-1:0]),
+              split_low(vinv[k][j].im[SPLIT-1:0]),
+              split_high(vinv[k][j].im),
+              split_high(vinv[k][j].re)
+            };
+          end
           weight_right[side][base+:4] = {
             vinv[k][j].re, vinv[k][j].im, vinv[k][j].im, vinv[k][j].re
           };
           weight_load[side][base+:4] = {4{(|pair_q) && j < int'(group_layers_q)}};
+          if (side == 0 && start) begin
+            weight_load[side][base+:4] = {4{j < int'(columns.layers)}};
+          end
         end
       end
     end
