@@ -7,6 +7,7 @@ module aly_mmse_ginv_checker
     parameter int unsigned LANES = 2,
     parameter int unsigned CYCLES = 5,
     parameter int unsigned LATENCY = 8,
+    parameter int unsigned SHIFT = 0,
     parameter int unsigned PRODUCT_W = 52,
     parameter int unsigned TERM_W = 29,
     parameter int unsigned SUM_W = 31
@@ -42,16 +43,16 @@ module aly_mmse_ginv_checker
     return LAYERS_MAX;
   endfunction
 
-  // layer count of the group in the inverse
-  always_ff @(posedge clk) begin
-    if (start) begin
-      layers_q <= start_layers;
+  always_comb begin
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      select[cycle] = (cycle + SHIFT == 0) ? start : phase_q[cycle+SHIFT];
     end
   end
 
-  always_comb begin
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      select[cycle] = (cycle == 0) ? start : phase_q[cycle];
+  // layer count of the group in the inverse
+  always_ff @(posedge clk) begin
+    if (select[0]) begin
+      layers_q <= start_layers;
     end
   end
 
@@ -69,7 +70,7 @@ module aly_mmse_ginv_checker
 
       a_absent_term :
       assert property (@(posedge clk) disable iff (!rst_n)
-          phase_q[cycle+1] && COLUMN >= int'(layers_q) |=> $stable(
+          phase_q[cycle+SHIFT+1] && COLUMN >= int'(layers_q) |=> $stable(
           term_q[lane]
       ))
       else $error("aly_mmse: inverse term of absent layer %0d loaded", COLUMN);
@@ -81,7 +82,7 @@ module aly_mmse_ginv_checker
     for (genvar j = i + 1; j < LAYERS_MAX; j++) begin : g_column
       a_absent_entry :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (|phase_q[CYCLES+1:2]) && j >= int'(layers_q) |=> $stable(
+          (|phase_q[CYCLES+SHIFT+1:SHIFT+2]) && j >= int'(layers_q) |=> $stable(
           sum_q[off_index(i, j)]
       ))
       else $error("aly_mmse: inverse entry (%0d, %0d) of an absent layer loaded", i, j);

@@ -31,7 +31,7 @@ module aly_mmse
 );
 
   // group pipeline from the final Gram issue to the result FIFO
-  localparam int unsigned PIPE_LATENCY = 4 + STEP_LATENCY * NUM_LAYERS + FINISH_LATENCY;
+  localparam int unsigned PIPE_LATENCY = 4 + STEP_LATENCY * NUM_LAYERS + finish_latency(NUM_LAYERS);
   localparam int unsigned PAIRS = NUM_ANTENNAS / 2;
   localparam int unsigned COLUMNS_DEPTH = (5 + STEP_LATENCY * NUM_LAYERS + PAIRS) / GROUP_INTERVAL + 1;
   localparam int unsigned RESULT_DEPTH = (GROUP_INTERVAL + PIPE_LATENCY + GROUP_INTERVAL - 1) / GROUP_INTERVAL + 2;

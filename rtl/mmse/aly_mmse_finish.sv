@@ -25,7 +25,9 @@ module aly_mmse_finish
   localparam int unsigned WEIGHT_PRODUCT_W = SAMPLE_W + VINV_W;
   localparam int unsigned WEIGHT_SHIFT = SAMPLE_FRAC + VINV_FRAC - WEIGHT_FRAC;
   localparam int unsigned BIAS_SHIFT = VINV_FRAC - BIAS_FRAC;
-  localparam int unsigned RECIP_PHASE = 3;
+  localparam int unsigned LATENCY = finish_latency(NUM_LAYERS);
+  localparam int unsigned DIAG_PHASE = 3;
+  localparam int unsigned BIAS_PHASE = 4;
   localparam int unsigned SPLIT = VINV_W - SAMPLE_W;
   localparam int unsigned ENTRIES = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
   localparam logic [DIAG_W-1:0] DIAG_ONE = DIAG_W'(1) << VINV_FRAC;
@@ -37,12 +39,13 @@ module aly_mmse_finish
   typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
   typedef logic signed [WEIGHT_PRODUCT_W+2:0] weight_sum_t;
 
-  logic [FINISH_LATENCY:1] phase_q;
+  logic [LATENCY:1] phase_q;
   logic [PAIRS-1:0] pair_q;
 
   term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_next;
   term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_s2_q;
-  logic [DIAG_W-1:0] diag_s3_q[LAYERS_MAX];
+  logic [DIAG_W-1:0] diag_sum[NUM_LAYERS];
+  logic [DIAG_W-1:0] diag_q[LAYERS_MAX];
   bias_t [LAYERS_MAX-1:0] bias_q;
   gain_t gain_q[LAYERS_MAX];
   vinv_cplx_t [TRI_ENTRIES-1:0] vinv_q;
@@ -58,13 +61,20 @@ module aly_mmse_finish
   logic [1:0][4*ENTRIES-1:0][VINV_W-1:0] weight_right;
   logic [1:0][4*ENTRIES-1:0][WEIGHT_PRODUCT_W-1:0] weight_array_q;
 
-  logic [NUM_LAYERS-1:0] recip_valid;
-  logic [RECIP_MANT_W-1:0] recip_mant[NUM_LAYERS];
-  logic signed [ARITH_EXP_W-1:0] recip_exp[NUM_LAYERS];
+  logic recip_in_valid;
+  logic [DIAG_W-1:0] recip_in_value;
+  logic recip_valid;
+  logic [RECIP_MANT_W-1:0] recip_mant;
+  logic signed [ARITH_EXP_W-1:0] recip_exp;
 
   // position of entry (row, col) in the upper triangle of the build's layers
   function automatic int unsigned row_entry(int unsigned row, int unsigned col);
     return row * NUM_LAYERS - row * (row - 1) / 2 + col - row;
+  endfunction
+
+  // phase in which layer l enters the reciprocal
+  function automatic int unsigned recip_phase(int unsigned layer);
+    return NUM_LAYERS - layer;
   endfunction
 
   // upper and lower part of an inverse entry as weight multiplier operands
@@ -122,7 +132,7 @@ module aly_mmse_finish
       weight_round_q <= 1'b0;
       weight_pair_q <= '0;
     end else begin
-      phase_q <= {phase_q[FINISH_LATENCY-1:1], start};
+      phase_q <= {phase_q[LATENCY-1:1], start};
       pair_q <= {pair_q[PAIRS-2:0], phase_q[1]};
       weight_round_q <= |pair_q;
       if (|pair_q) begin
@@ -176,18 +186,22 @@ module aly_mmse_finish
   end
 
   // diagonal of the inverse Gram matrix
-  always_ff @(posedge clk) begin
-    if (phase_q[2]) begin
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        logic [DIAG_W-1:0] sum;
-        sum = '0;
-        for (int j = l; j < NUM_LAYERS; j++) begin
-          if (j < int'(group_layers_q)) begin
-            sum = sum + DIAG_W'(term_s2_q[l][j]);
-          end
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      diag_sum[l] = '0;
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        if (j < int'(group_layers_q)) begin
+          diag_sum[l] = diag_sum[l] + DIAG_W'(term_s2_q[l][j]);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q[DIAG_PHASE]) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
         if (l < int'(group_layers_q)) begin
-          diag_s3_q[l] <= sum;
+          diag_q[l] <= diag_sum[l];
         end
       end
     end
@@ -196,38 +210,52 @@ module aly_mmse_finish
   // bias is one less the diagonal
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (phase_q[RECIP_PHASE] && l < int'(group_layers_q)) begin
-        if (diag_s3_q[l] >= DIAG_ONE) begin
+      if (phase_q[BIAS_PHASE] && l < int'(group_layers_q)) begin
+        if (diag_q[l] >= DIAG_ONE) begin
           bias_q[l] <= '0;
         end else begin
-          bias_q[l] <= bias_t'((DIAG_ONE - diag_s3_q[l] + DIAG_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
+          bias_q[l] <= bias_t'((DIAG_ONE - diag_q[l] + DIAG_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
         end
       end
     end
   end
 
-  // gain is the reciprocal of the diagonal
-  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_recip
-    aly_recip u_recip (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (phase_q[RECIP_PHASE] && l < int'(group_layers_q)),
-        .in_value (diag_s3_q[l]),
-        .out_valid(recip_valid[l]),
-        .out_mant (recip_mant[l]),
-        .out_exp  (recip_exp[l])
-    );
+  // One reciprocal takes the layers one per cycle, the last layer first. The
+  // diagonal of the last layer is a single term, so it goes in straight from
+  // the products one cycle after the start.
+  always_comb begin
+    recip_in_valid = 1'b0;
+    recip_in_value = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (phase_q[recip_phase(l)] && l < int'(group_layers_q)) begin
+        recip_in_valid = 1'b1;
+        recip_in_value = (l == NUM_LAYERS - 1) ? DIAG_W'(term_next[l][l]) : diag_sum[l];
+      end
+    end
+  end
 
-    always_ff @(posedge clk) begin
-      if (recip_valid[l]) begin
-        gain_q[l] <= scale_gain(recip_mant[l], recip_exp[l]);
+  aly_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_in_valid),
+      .in_value (recip_in_value),
+      .out_valid(recip_valid),
+      .out_mant (recip_mant),
+      .out_exp  (recip_exp)
+  );
+
+  // gain is the reciprocal of the diagonal
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (recip_valid && phase_q[recip_phase(l)+RECIP_LATENCY]) begin
+        gain_q[l] <= scale_gain(recip_mant, recip_exp);
       end
     end
   end
 
   // keep the inverse and the layer count for the result
   always_ff @(posedge clk) begin
-    if (phase_q[2]) begin
+    if (phase_q[DIAG_PHASE]) begin
       for (int i = 0; i < NUM_LAYERS; i++) begin
         for (int j = i; j < NUM_LAYERS; j++) begin
           if (j < int'(group_layers_q)) begin
@@ -328,13 +356,13 @@ module aly_mmse_finish
   end
 
   // assemble the result; absent layers carry zero bias and gain
-  assign push   = phase_q[FINISH_LATENCY];
+  assign push   = phase_q[LATENCY];
   assign layers = layers_q;
 
   always_comb begin
     diag = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      diag[l] = diag_s3_q[l];
+      diag[l] = diag_q[l];
     end
   end
 

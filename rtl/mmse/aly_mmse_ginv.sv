@@ -18,6 +18,11 @@ module aly_mmse_ginv
     output ginv_cplx_t   [OFF_DIAG_MAX-1:0]                 ginv_off
 );
 
+  localparam int unsigned LATENCY = finish_latency(NUM_LAYERS);
+  // A finish stage longer than the minimum starts the schedule as much
+  // later, so that the next group overwrites no entry before the push. The
+  // inverse factor and the layer count hold long enough for a shift of one.
+  localparam int unsigned SHIFT = LATENCY - FINISH_LATENCY_MIN;
   localparam int unsigned LANES = 2;
   localparam int unsigned TERMS = (NUM_LAYERS + 1) * NUM_LAYERS * (NUM_LAYERS - 1) / 6;
   localparam int unsigned CYCLES = (TERMS + LANES - 1) / LANES;
@@ -41,7 +46,7 @@ module aly_mmse_ginv
     sum_t im;
   } sum_cplx_t;
 
-  logic [FINISH_LATENCY:1] phase_q;
+  logic [LATENCY:1] phase_q;
   layer_count_t group_layers_q;
   logic [CYCLES-1:0][LANES-1:0] term_valid;
   logic [CYCLES-1:0] select;
@@ -92,24 +97,24 @@ module aly_mmse_ginv
     if (!rst_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= {phase_q[FINISH_LATENCY-1:1], start};
+      phase_q <= {phase_q[LATENCY-1:1], start};
     end
   end
 
-  assign push = phase_q[FINISH_LATENCY];
+  assign push = phase_q[LATENCY];
 
   always_comb begin
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      select[cycle] = (cycle == 0) ? start : phase_q[cycle];
-      round_phase[cycle] = phase_q[cycle+1];
-      add_phase[cycle] = phase_q[cycle+2];
+      select[cycle] = (cycle + SHIFT == 0) ? start : phase_q[cycle+SHIFT];
+      round_phase[cycle] = phase_q[cycle+SHIFT+1];
+      add_phase[cycle] = phase_q[cycle+SHIFT+2];
     end
   end
 
   // Terms with a column at or beyond the group's layers are zero and skip
   // every stage.
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (select[0]) begin
       group_layers_q <= start_layers;
     end
   end

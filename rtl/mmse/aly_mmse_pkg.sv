@@ -22,7 +22,7 @@ package aly_mmse_pkg;
 
   // Cholesky step timing; a step holds a group for this many cycles
   localparam int unsigned STEP_LATENCY = 12;
-  localparam int unsigned FINISH_LATENCY = 8;
+  localparam int unsigned FINISH_LATENCY_MIN = 8;
   localparam int unsigned GROUP_INTERVAL = 6;
 
   // Cholesky step update ops and their lane slots
@@ -125,6 +125,12 @@ package aly_mmse_pkg;
   // position of entry (row, col), row <= col, in the packed upper triangle
   function automatic int unsigned tri_index(int unsigned row, int unsigned col);
     return row * LAYERS_MAX - row * (row - 1) / 2 + col - row;
+  endfunction
+
+  // The finish stage feeds one reciprocal a layer per cycle from one cycle
+  // after its start, so the gain of layer 0 is ready 5 + L cycles after it.
+  function automatic int unsigned finish_latency(int unsigned num_layers);
+    return (num_layers + 5 > FINISH_LATENCY_MIN) ? num_layers + 5 : FINISH_LATENCY_MIN;
   endfunction
 
   // K-best jobs of two or more layers without the seed skip the MMSE
