@@ -253,7 +253,9 @@ module aly_mmse_finish
     end
   end
 
-  // keep the inverse and the layer count for the result
+  // Load the registers of the result no earlier than DIAG_PHASE, so that the
+  // next group, at least 6 cycles behind, cannot overwrite them before the
+  // push of a 9-cycle finish stage.
   always_ff @(posedge clk) begin
     if (phase_q[DIAG_PHASE]) begin
       for (int i = 0; i < NUM_LAYERS; i++) begin
