@@ -143,6 +143,7 @@ module aly_mmse
   logic out_valid;
   logic out_pop;
   logic out_dfts;
+  logic apply_dfts;
   eq_item_t out_item;
 
   // groups of jobs passed without MMSE
@@ -528,25 +529,28 @@ module aly_mmse
       .slot_free    (slot_free)
   );
 
+  // Route eq items by the job's mode, decided as they enter the output FIFO
+  // so that no path runs from the context table to an output valid. An
+  // INVALID job carries only its markers, which take the CP-OFDM path in
+  // every build.
+  assign apply_dfts = DFTS_EN && takes_dfts_path(cfg_all_job[apply_item.hdr.ctx]);
+
   // output FIFO, never full because of the credit check
   aly_fifo #(
-      .WIDTH($bits(eq_item_t)),
+      .WIDTH($bits(eq_item_t) + 1),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (apply_valid),
       .in_ready (out_ready),
-      .in_data  (apply_item),
+      .in_data  ({apply_dfts, apply_item}),
       .out_valid(out_valid),
       .out_ready(out_pop),
-      .out_data (out_item),
+      .out_data ({out_dfts, out_item}),
       .count    (out_count)
   );
 
-  // Route eq items by the job's mode. An INVALID job carries only its
-  // markers, which take the CP-OFDM path in every build.
-  assign out_dfts = DFTS_EN && takes_dfts_path(cfg_all_job[out_item.hdr.ctx]);
   assign out_pop = out_dfts ? mmse_idft_ready : mmse_lin_ready;
   assign mmse_lin_valid = out_valid && !out_dfts;
   assign mmse_lin_item = out_item;
