@@ -78,7 +78,6 @@ bind aly_mmse_gram aly_mmse_gram_checker #(
 bind aly_mmse_finish aly_mmse_finish_checker #(
     .NUM_LAYERS      (NUM_LAYERS),
     .NUM_ANTENNAS    (NUM_ANTENNAS),
-    .SQUARE_W        (SQUARE_W),
     .TERM_W          (TERM_W),
     .WEIGHT_PRODUCT_W(WEIGHT_PRODUCT_W)
 ) u_checker (
@@ -86,13 +85,12 @@ bind aly_mmse_finish aly_mmse_finish_checker #(
     .rst_n              (rst_n),
     .start              (start),
     .term_load          (phase_q[1]),
-    .diag_load          (phase_q[2]),
-    .bias_load          (phase_q[RECIP_PHASE]),
+    .diag_load          (phase_q[DIAG_PHASE]),
+    .bias_load          (phase_q[BIAS_PHASE]),
     .weight_product_load(pair_q != '0),
     .weight_load        (weight_round_q),
     .start_layers       (columns.layers),
     .group_layers       (group_layers_q),
-    .square_s1_q        (square_s1_q),
     .term_s2_q          (term_s2_q),
     .diag               (diag),
     .bias_q             (bias_q),
@@ -134,7 +132,8 @@ bind aly_mmse_ginv aly_mmse_ginv_checker #(
     .NUM_LAYERS(NUM_LAYERS),
     .LANES     (LANES),
     .CYCLES    (CYCLES),
-    .LATENCY   (aly_mmse_pkg::FINISH_LATENCY),
+    .LATENCY   (aly_mmse_pkg::finish_latency(NUM_LAYERS)),
+    .SHIFT     (SHIFT),
     .PRODUCT_W (PRODUCT_W),
     .TERM_W    (TERM_W),
     .SUM_W     (SUM_W)

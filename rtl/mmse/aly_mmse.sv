@@ -31,7 +31,7 @@ module aly_mmse
 );
 
   // group pipeline from the final Gram issue to the result FIFO
-  localparam int unsigned PIPE_LATENCY = 4 + STEP_LATENCY * NUM_LAYERS + FINISH_LATENCY;
+  localparam int unsigned PIPE_LATENCY = 4 + STEP_LATENCY * NUM_LAYERS + finish_latency(NUM_LAYERS);
   localparam int unsigned PAIRS = NUM_ANTENNAS / 2;
   localparam int unsigned COLUMNS_DEPTH = (5 + STEP_LATENCY * NUM_LAYERS + PAIRS) / GROUP_INTERVAL + 1;
   localparam int unsigned RESULT_DEPTH = (GROUP_INTERVAL + PIPE_LATENCY + GROUP_INTERVAL - 1) / GROUP_INTERVAL + 2;
@@ -143,6 +143,7 @@ module aly_mmse
   logic out_valid;
   logic out_pop;
   logic out_dfts;
+  logic apply_dfts;
   eq_item_t out_item;
 
   // groups of jobs passed without MMSE
@@ -528,25 +529,28 @@ module aly_mmse
       .slot_free    (slot_free)
   );
 
+  // Route eq items by the job's mode, decided as they enter the output FIFO
+  // so that no path runs from the context table to an output valid. An
+  // INVALID job carries only its markers, which take the CP-OFDM path in
+  // every build.
+  assign apply_dfts = DFTS_EN && takes_dfts_path(cfg_all_job[apply_item.hdr.ctx]);
+
   // output FIFO, never full because of the credit check
   aly_fifo #(
-      .WIDTH($bits(eq_item_t)),
+      .WIDTH($bits(eq_item_t) + 1),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (apply_valid),
       .in_ready (out_ready),
-      .in_data  (apply_item),
+      .in_data  ({apply_dfts, apply_item}),
       .out_valid(out_valid),
       .out_ready(out_pop),
-      .out_data (out_item),
+      .out_data ({out_dfts, out_item}),
       .count    (out_count)
   );
 
-  // Route eq items by the job's mode. An INVALID job carries only its
-  // markers, which take the CP-OFDM path in every build.
-  assign out_dfts = DFTS_EN && takes_dfts_path(cfg_all_job[out_item.hdr.ctx]);
   assign out_pop = out_dfts ? mmse_idft_ready : mmse_lin_ready;
   assign mmse_lin_valid = out_valid && !out_dfts;
   assign mmse_lin_item = out_item;

@@ -25,23 +25,27 @@ module aly_mmse_finish
   localparam int unsigned WEIGHT_PRODUCT_W = SAMPLE_W + VINV_W;
   localparam int unsigned WEIGHT_SHIFT = SAMPLE_FRAC + VINV_FRAC - WEIGHT_FRAC;
   localparam int unsigned BIAS_SHIFT = VINV_FRAC - BIAS_FRAC;
-  localparam int unsigned RECIP_PHASE = 3;
+  localparam int unsigned LATENCY = finish_latency(NUM_LAYERS);
+  localparam int unsigned DIAG_PHASE = 3;
+  localparam int unsigned BIAS_PHASE = 4;
+  localparam int unsigned SPLIT = VINV_W - SAMPLE_W;
+  localparam int unsigned ENTRIES = NUM_LAYERS * (NUM_LAYERS + 1) / 2;
   localparam logic [DIAG_W-1:0] DIAG_ONE = DIAG_W'(1) << VINV_FRAC;
   // 1/d with 24 fraction bits gives the gain as Y * 2^(15-E)
   localparam int unsigned GAIN_EXP_BASE = VINV_FRAC + GAIN_FRAC - RECIP_MANT_W + 1;
 
-  typedef logic [SQUARE_W-1:0] square_t;
-  typedef logic signed [SQUARE_W-1:0] square_signed_t;
+  typedef logic signed [SQUARE_W+1:0] square_sum_t;
   typedef logic [TERM_W-1:0] term_t;
   typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
   typedef logic signed [WEIGHT_PRODUCT_W+2:0] weight_sum_t;
 
-  logic [FINISH_LATENCY:1] phase_q;
+  logic [LATENCY:1] phase_q;
   logic [PAIRS-1:0] pair_q;
 
-  square_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0][1:0] square_s1_q;
+  term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_next;
   term_t [LAYERS_MAX-1:0][LAYERS_MAX-1:0] term_s2_q;
-  logic [DIAG_W-1:0] diag_s3_q[LAYERS_MAX];
+  logic [DIAG_W-1:0] diag_sum[NUM_LAYERS];
+  logic [DIAG_W-1:0] diag_q[LAYERS_MAX];
   bias_t [LAYERS_MAX-1:0] bias_q;
   gain_t gain_q[LAYERS_MAX];
   vinv_cplx_t [TRI_ENTRIES-1:0] vinv_q;
@@ -52,9 +56,44 @@ module aly_mmse_finish
   logic [$clog2(PAIRS)-1:0] weight_pair_q;
   weight_cplx_t [ANTENNAS_MAX-1:0][LAYERS_MAX-1:0] weight_q;
 
-  logic [NUM_LAYERS-1:0] recip_valid;
-  logic [RECIP_MANT_W-1:0] recip_mant[NUM_LAYERS];
-  logic signed [ARITH_EXP_W-1:0] recip_exp[NUM_LAYERS];
+  logic [1:0][4*ENTRIES-1:0] weight_load;
+  logic [1:0][4*ENTRIES-1:0][SAMPLE_W-1:0] weight_left;
+  logic [1:0][4*ENTRIES-1:0][VINV_W-1:0] weight_right;
+  logic [1:0][4*ENTRIES-1:0][WEIGHT_PRODUCT_W-1:0] weight_array_q;
+
+  logic recip_in_valid;
+  logic [DIAG_W-1:0] recip_in_value;
+  logic recip_valid;
+  logic [RECIP_MANT_W-1:0] recip_mant;
+  logic signed [ARITH_EXP_W-1:0] recip_exp;
+
+  // position of entry (row, col) in the upper triangle of the build's layers
+  function automatic int unsigned row_entry(int unsigned row, int unsigned col);
+    return row * NUM_LAYERS - row * (row - 1) / 2 + col - row;
+  endfunction
+
+  // phase in which layer l enters the reciprocal
+  function automatic int unsigned recip_phase(int unsigned layer);
+    return NUM_LAYERS - layer;
+  endfunction
+
+  // upper and lower part of an inverse entry as weight multiplier operands
+  function automatic sample_t split_high(vinv_t value);
+    return sample_t'(value >>> SPLIT);
+  endfunction
+
+  function automatic sample_t split_low(logic [SPLIT-1:0] bits);
+    return sample_t'({1'b0, bits});
+  endfunction
+
+  // rnd_24(re^2 + im^2) from the four split products of an entry
+  function automatic term_t square_term(weight_product_t [3:0] products);
+    square_sum_t sum;
+    sum = (square_sum_t'(products[0]) <<< SPLIT) + square_sum_t'(products[3])
+        + (square_sum_t'(products[1]) <<< SPLIT) + square_sum_t'(products[2])
+        + square_sum_t'(1 << (VINV_FRAC - 1));
+    return term_t'(sum >>> VINV_FRAC);
+  endfunction
 
   function automatic weight_t round_weight(weight_sum_t sum);
     weight_sum_t rounded;
@@ -93,7 +132,7 @@ module aly_mmse_finish
       weight_round_q <= 1'b0;
       weight_pair_q <= '0;
     end else begin
-      phase_q <= {phase_q[FINISH_LATENCY-1:1], start};
+      phase_q <= {phase_q[LATENCY-1:1], start};
       pair_q <= {pair_q[PAIRS-2:0], phase_q[1]};
       weight_round_q <= |pair_q;
       if (|pair_q) begin
@@ -121,18 +160,15 @@ module aly_mmse_finish
     end
   end
 
-  // squared magnitudes of the inverse rows
-  always_ff @(posedge clk) begin
-    if (start) begin
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        for (int j = l; j < NUM_LAYERS; j++) begin
-          if (j < int'(columns.layers)) begin
-            square_s1_q[l][j][0] <= square_t'(square_signed_t'(vinv[l][j].re)
-              * square_signed_t'(vinv[l][j].re));
-            square_s1_q[l][j][1] <= square_t'(square_signed_t'(vinv[l][j].im)
-                * square_signed_t'(vinv[l][j].im));
-          end
-        end
+  // Each squared component of the inverse factor is formed on two weight
+  // multipliers of side 0 in the cycle of the start, when they are idle,
+  // as V^2 = (V >> SPLIT) * V * 2^SPLIT + V[SPLIT-1:0] * V. The sum is
+  // exact, so the diagonal is the same as with squarers of its own.
+  always_comb begin
+    term_next = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        term_next[l][j] = square_term(weight_product_q[0][l][j]);
       end
     end
   end
@@ -142,9 +178,7 @@ module aly_mmse_finish
       for (int l = 0; l < NUM_LAYERS; l++) begin
         for (int j = l; j < NUM_LAYERS; j++) begin
           if (j < int'(group_layers_q)) begin
-            term_s2_q[l][j] <= term_t'(((SQUARE_W + 1)'(square_s1_q[l][j][0])
-              + (SQUARE_W + 1)'(square_s1_q[l][j][1])
-              + (SQUARE_W + 1)'(1 << (VINV_FRAC - 1))) >> VINV_FRAC);
+            term_s2_q[l][j] <= term_next[l][j];
           end
         end
       end
@@ -152,18 +186,22 @@ module aly_mmse_finish
   end
 
   // diagonal of the inverse Gram matrix
-  always_ff @(posedge clk) begin
-    if (phase_q[2]) begin
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        logic [DIAG_W-1:0] sum;
-        sum = '0;
-        for (int j = l; j < NUM_LAYERS; j++) begin
-          if (j < int'(group_layers_q)) begin
-            sum = sum + DIAG_W'(term_s2_q[l][j]);
-          end
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      diag_sum[l] = '0;
+      for (int j = l; j < NUM_LAYERS; j++) begin
+        if (j < int'(group_layers_q)) begin
+          diag_sum[l] = diag_sum[l] + DIAG_W'(term_s2_q[l][j]);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q[DIAG_PHASE]) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
         if (l < int'(group_layers_q)) begin
-          diag_s3_q[l] <= sum;
+          diag_q[l] <= diag_sum[l];
         end
       end
     end
@@ -172,38 +210,54 @@ module aly_mmse_finish
   // bias is one less the diagonal
   always_ff @(posedge clk) begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (phase_q[RECIP_PHASE] && l < int'(group_layers_q)) begin
-        if (diag_s3_q[l] >= DIAG_ONE) begin
+      if (phase_q[BIAS_PHASE] && l < int'(group_layers_q)) begin
+        if (diag_q[l] >= DIAG_ONE) begin
           bias_q[l] <= '0;
         end else begin
-          bias_q[l] <= bias_t'((DIAG_ONE - diag_s3_q[l] + DIAG_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
+          bias_q[l] <= bias_t'((DIAG_ONE - diag_q[l] + DIAG_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT);
         end
       end
     end
   end
 
-  // gain is the reciprocal of the diagonal
-  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_recip
-    aly_recip u_recip (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (phase_q[RECIP_PHASE] && l < int'(group_layers_q)),
-        .in_value (diag_s3_q[l]),
-        .out_valid(recip_valid[l]),
-        .out_mant (recip_mant[l]),
-        .out_exp  (recip_exp[l])
-    );
-
-    always_ff @(posedge clk) begin
-      if (recip_valid[l]) begin
-        gain_q[l] <= scale_gain(recip_mant[l], recip_exp[l]);
+  // One reciprocal takes the layers one per cycle, the last layer first. The
+  // diagonal of the last layer is a single term, so it goes in straight from
+  // the products one cycle after the start.
+  always_comb begin
+    recip_in_valid = 1'b0;
+    recip_in_value = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (phase_q[recip_phase(l)] && l < int'(group_layers_q)) begin
+        recip_in_valid = 1'b1;
+        recip_in_value = (l == NUM_LAYERS - 1) ? DIAG_W'(term_next[l][l]) : diag_sum[l];
       end
     end
   end
 
-  // keep the inverse and the layer count for the result
+  aly_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_in_valid),
+      .in_value (recip_in_value),
+      .out_valid(recip_valid),
+      .out_mant (recip_mant),
+      .out_exp  (recip_exp)
+  );
+
+  // gain is the reciprocal of the diagonal
   always_ff @(posedge clk) begin
-    if (phase_q[2]) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (recip_valid && phase_q[recip_phase(l)+RECIP_LATENCY]) begin
+        gain_q[l] <= scale_gain(recip_mant, recip_exp);
+      end
+    end
+  end
+
+  // Load the registers of the result no earlier than DIAG_PHASE, so that the
+  // next group, at least 6 cycles behind, cannot overwrite them before the
+  // push of a 9-cycle finish stage.
+  always_ff @(posedge clk) begin
+    if (phase_q[DIAG_PHASE]) begin
       for (int i = 0; i < NUM_LAYERS; i++) begin
         for (int j = i; j < NUM_LAYERS; j++) begin
           if (j < int'(group_layers_q)) begin
@@ -216,19 +270,62 @@ module aly_mmse_finish
   end
 
   // weights B = H V, one antenna pair per cycle
-  always_ff @(posedge clk) begin
-    if (|pair_q) begin
-      for (int side = 0; side < 2; side++) begin
-        for (int k = 0; k < NUM_LAYERS; k++) begin
-          for (int j = k; j < NUM_LAYERS; j++) begin
-            if (j < int'(group_layers_q)) begin
-              sample_cplx_t h;
-              h = columns.h[k][2*int'(pair_index(pair_q))+side];
-              weight_product_q[side][k][j][0] <= h.re * vinv[k][j].re;
-              weight_product_q[side][k][j][1] <= h.im * vinv[k][j].im;
-              weight_product_q[side][k][j][2] <= h.re * vinv[k][j].im;
-              weight_product_q[side][k][j][3] <= h.im * vinv[k][j].re;
-            end
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < NUM_LAYERS; k++) begin
+        for (int j = k; j < NUM_LAYERS; j++) begin
+          sample_cplx_t h;
+          int unsigned  base;
+          h = columns.h[k][2*int'(pair_index(pair_q))+side];
+          base = 4 * row_entry(k, j);
+          weight_left[side][base+:4] = {h.im, h.re, h.im, h.re};
+          if (side == 0 && start) begin
+            weight_left[side][base+:4] = {
+              split_low(vinv[k][j].re[SPLIT-1:0]),
+              split_low(vinv[k][j].im[SPLIT-1:0]),
+              split_high(vinv[k][j].im),
+              split_high(vinv[k][j].re)
+            };
+          end
+          weight_right[side][base+:4] = {
+            vinv[k][j].re, vinv[k][j].im, vinv[k][j].im, vinv[k][j].re
+          };
+          weight_load[side][base+:4] = {4{(|pair_q) && j < int'(group_layers_q)}};
+          if (side == 0 && start) begin
+            weight_load[side][base+:4] = {4{j < int'(columns.layers)}};
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    for (genvar k = 0; k < NUM_LAYERS; k++) begin : g_weight
+      localparam int unsigned BASE = 4 * row_entry(k, k);
+      localparam int unsigned COUNT = 4 * (NUM_LAYERS - k);
+
+      aly_mmse_products #(
+          .COUNT  (COUNT),
+          .LEFT_W (SAMPLE_W),
+          .RIGHT_W(VINV_W)
+      ) u_products (
+          .clk      (clk),
+          .load     (weight_load[side][BASE+:COUNT]),
+          .left     (weight_left[side][BASE+:COUNT]),
+          .right    (weight_right[side][BASE+:COUNT]),
+          .product_q(weight_array_q[side][BASE+:COUNT])
+      );
+    end
+  end
+
+  always_comb begin
+    weight_product_q = '0;
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < NUM_LAYERS; k++) begin
+        for (int j = k; j < NUM_LAYERS; j++) begin
+          for (int part = 0; part < 4; part++) begin
+            weight_product_q[side][k][j][part] =
+                weight_product_t'(weight_array_q[side][4*row_entry(k, j)+part]);
           end
         end
       end
@@ -261,13 +358,13 @@ module aly_mmse_finish
   end
 
   // assemble the result; absent layers carry zero bias and gain
-  assign push   = phase_q[FINISH_LATENCY];
+  assign push   = phase_q[LATENCY];
   assign layers = layers_q;
 
   always_comb begin
     diag = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      diag[l] = diag_s3_q[l];
+      diag[l] = diag_q[l];
     end
   end
 

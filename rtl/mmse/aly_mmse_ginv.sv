@@ -18,6 +18,11 @@ module aly_mmse_ginv
     output ginv_cplx_t   [OFF_DIAG_MAX-1:0]                 ginv_off
 );
 
+  localparam int unsigned LATENCY = finish_latency(NUM_LAYERS);
+  // A finish stage longer than the minimum starts the schedule as much
+  // later, so that the next group overwrites no entry before the push. The
+  // inverse factor and the layer count hold long enough for a shift of one.
+  localparam int unsigned SHIFT = LATENCY - FINISH_LATENCY_MIN;
   localparam int unsigned LANES = 2;
   localparam int unsigned TERMS = (NUM_LAYERS + 1) * NUM_LAYERS * (NUM_LAYERS - 1) / 6;
   localparam int unsigned CYCLES = (TERMS + LANES - 1) / LANES;
@@ -41,7 +46,7 @@ module aly_mmse_ginv
     sum_t im;
   } sum_cplx_t;
 
-  logic [FINISH_LATENCY:1] phase_q;
+  logic [LATENCY:1] phase_q;
   layer_count_t group_layers_q;
   logic [CYCLES-1:0][LANES-1:0] term_valid;
   logic [CYCLES-1:0] select;
@@ -52,6 +57,10 @@ module aly_mmse_ginv
   sum_cplx_t [OFF_DIAG_MAX-1:0] sum_q;
   sum_cplx_t [OFF_DIAG_MAX-1:0] sum_next;
   logic [OFF_DIAG_MAX-1:0] sum_load;
+  logic [4*LANES-1:0] product_load;
+  logic [4*LANES-1:0][VINV_W-1:0] product_left;
+  logic [4*LANES-1:0][VINV_W-1:0] product_right;
+  logic [4*LANES-1:0][PRODUCT_W-1:0] product_array_q;
 
   // Term t of the products V_ik conj(V_jk), i < j <= k. The terms run in
   // rounds of k - j, and within a round in the order of (i, j), so the two
@@ -88,24 +97,24 @@ module aly_mmse_ginv
     if (!rst_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= {phase_q[FINISH_LATENCY-1:1], start};
+      phase_q <= {phase_q[LATENCY-1:1], start};
     end
   end
 
-  assign push = phase_q[FINISH_LATENCY];
+  assign push = phase_q[LATENCY];
 
   always_comb begin
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      select[cycle] = (cycle == 0) ? start : phase_q[cycle];
-      round_phase[cycle] = phase_q[cycle+1];
-      add_phase[cycle] = phase_q[cycle+2];
+      select[cycle] = (cycle + SHIFT == 0) ? start : phase_q[cycle+SHIFT];
+      round_phase[cycle] = phase_q[cycle+SHIFT+1];
+      add_phase[cycle] = phase_q[cycle+SHIFT+2];
     end
   end
 
   // Terms with a column at or beyond the group's layers are zero and skip
   // every stage.
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (select[0]) begin
       group_layers_q <= start_layers;
     end
   end
@@ -125,21 +134,43 @@ module aly_mmse_ginv
   end
 
   // multiply two terms per cycle while the inverse factor is held
-  always_ff @(posedge clk) begin
+  always_comb begin
+    product_load  = '0;
+    product_left  = '0;
+    product_right = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      if (select[cycle]) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (term_valid[cycle][lane]) begin
-            vinv_cplx_t left;
-            vinv_cplx_t right;
-            left  = vinv[term_field(LANES*cycle+lane, 0)][term_field(LANES*cycle+lane, 2)];
-            right = vinv[term_field(LANES*cycle+lane, 1)][term_field(LANES*cycle+lane, 2)];
-            product_q[lane][0] <= product_t'(left.re) * product_t'(right.re);
-            product_q[lane][1] <= product_t'(left.im) * product_t'(right.im);
-            product_q[lane][2] <= product_t'(left.im) * product_t'(right.re);
-            product_q[lane][3] <= product_t'(left.re) * product_t'(right.im);
-          end
+      for (int lane = 0; lane < LANES; lane++) begin
+        vinv_cplx_t left;
+        vinv_cplx_t right;
+        left  = vinv[term_field(LANES*cycle+lane, 0)][term_field(LANES*cycle+lane, 2)];
+        right = vinv[term_field(LANES*cycle+lane, 1)][term_field(LANES*cycle+lane, 2)];
+        if (select[cycle] && term_valid[cycle][lane]) begin
+          product_load[4*lane+:4]  = '1;
+          product_left[4*lane+:4]  = {left.re, left.im, left.im, left.re};
+          product_right[4*lane+:4] = {right.im, right.re, right.im, right.re};
         end
+      end
+    end
+  end
+
+  // The product array is a module of its own, so that synthesis keeps it
+  // as hierarchy and maps it apart from the sums.
+  aly_mmse_products #(
+      .COUNT  (4 * LANES),
+      .LEFT_W (VINV_W),
+      .RIGHT_W(VINV_W)
+  ) u_products (
+      .clk      (clk),
+      .load     (product_load),
+      .left     (product_left),
+      .right    (product_right),
+      .product_q(product_array_q)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < 4; part++) begin
+        product_q[lane][part] = product_t'(product_array_q[4*lane+part]);
       end
     end
   end
