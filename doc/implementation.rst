@@ -247,7 +247,7 @@ large engine).
    "``aly_lin``", "large", "152,167", "18,524", "6,542", 0, 72, "+43.1", "``busy``", "7316cf3"
    "``aly_idft``", "large", "174,775", "43,389", "10,517", 80, 83, "+110.3", "``idft_white_item``", "7316cf3"
    "``aly_white``", "large", "193,438", "24,705", "11,499", 11, 59, "+57.5", "``white_qr_chan_item``", "7316cf3"
-   "``aly_mmse``", "large", "no netlist", , , , , "not known", , "7316cf3"
+   "``aly_mmse``", "large", "1,215,867", "156,040", "39,130", 84, 322, "−316.7", "``cfg_all_job`` to ``mmse_idft_valid``", "03cb1a3"
    "``aly_qr``", "large", "1,095,805", "140,472", "40,799", 71, 276, "+49.8", "``busy``", "db9bba7"
    "``aly_kb_dispatch``", "large", "24,589", "4,181", "5,149", 2, 0, "+125.6", "``disp_coll_bypass_llr``", "7316cf3"
    "``aly_kb_collect``", "large", "7,337", "1,069", "1,415", 0, 0, "+144.2", "``array_llr_ready`` to the readies", "7316cf3"
@@ -268,21 +268,30 @@ The large ``aly_qr`` row is of the RTL of db9bba7. The large unit has not
 been synthesized from the RTL of cd4c444, whose meta FIFOs and norm
 squarers are smaller. The small ``aly_qr`` of cd4c444 took 21 minutes.
 
-The large build's ``aly_mmse`` has not finished synthesis on the current
-RTL. ABC maps its apply stage (``aly_mmse_apply``, one module of about
-441,000 generic cells) for hours and needs more than 9 GB, so its timing,
-its boundaries, its reset check and its power are not known. Splitting
-``aly_mmse_apply`` into kept submodules would let ABC map it in parts.
+The large ``aly_mmse`` row is of 03cb1a3, which keeps each product array
+of the apply, finish, Gram and group inverse stages as its own module
+(``aly_mmse_products``), so ABC maps no module above 78,000 generic cells.
+It took 2 hours 1 minute with a peak of 3.58 GB. Its only failing path
+ran from ``cfg_all_job`` to ``mmse_idft_valid`` through 217 ps of logic,
+and every path between its flops meets with +597.0 ps. The route of each
+output now rides in the output FIFO (907ff99), which removes that path,
+and the unit has not been synthesized again.
 
-The census counts 1,385 multipliers in the large build (142 of them in
-``aly_idft`` and ``aly_white``) and 335 in the small build, after
-``wreduce`` and with multipliers by a constant folded. The Cholesky steps
-of ``aly_mmse`` share their multipliers over the 6-cycle group interval,
-and the ``aly_white`` apply stage shares one set between the factor halves.
-Still at a duty of 1/6 are the 20 multipliers of the ``aly_rsqrt`` and
-``aly_recip`` instances of ``aly_mmse``, its 20 squared magnitudes for the
-diagonal of G^−1, and 28 in ``aly_qr``. One ``aly_rsqrt`` cannot serve two
-steps, because two groups can ask for a root in the same cycle.
+The generic-cell account of ``aly_mmse`` (``syn/area.py``) gives
+1,158,512 cells in the large build and 347,859 in the small build on
+53fde11. The diagonal squares of G^−1 are formed on the weight
+multipliers in the cycle in which they are idle, one ``aly_recip`` serves
+every layer of the finish stage one layer per cycle, and the group inverse
+keeps 8 multipliers.
+
+The census counts 296 multipliers in the large ``aly_mmse`` and 96 in the
+small one, after ``wreduce`` and with multipliers by a constant folded.
+The Cholesky steps share their multipliers over the 6-cycle group
+interval, and the ``aly_white`` apply stage shares one set between the
+factor halves. Still at a duty of 1/6 are the 12 multipliers of the four
+``aly_rsqrt`` instances of ``aly_mmse`` and 28 in ``aly_qr``. One
+``aly_rsqrt`` cannot serve two steps, because two groups can ask for a
+root in the same cycle.
 
 Place and route
 ---------------
@@ -376,7 +385,7 @@ memory per cell.
 .. csv-table:: ``scripts/netlist.sh <build> <work>`` on the netlists of the synthesis results
    :header: "build", "units passed", "not checked", "largest check"
 
-   "large", "12 of 13", "``aly_mmse`` (no netlist)", "``aly_kb``, 1,132,327 cells, 832 s, 10.89 GB"
+   "large", "12 of 13", "``aly_mmse`` (out of memory under a 9 GB limit)", "``aly_kb``, 1,132,327 cells, 832 s, 10.89 GB"
    "small", "11 of 11", "none", "``aly_kb``, 379,322 cells, 119 s, 3.67 GB"
 
 With ``rst_n`` held high the check fails on the large ``aly_pm``,
@@ -474,7 +483,7 @@ least a quarter.
    "``aly_kb``", "small", "379,322", "+52.2", 132.8, "router expected past 24 GB"
    "``aly_qr``", "large", "1,095,805", "+49.8", 383.5, "router expected past 24 GB, to be split into its steps"
    "``aly_kb``", "large", "1,132,327", "+72.1", 396.3, "router expected past 24 GB"
-   "``aly_mmse``", "large", "no netlist", "not known", , "synthesis does not finish"
+   "``aly_mmse``", "large", "1,215,867", "−316.7", , "router expected past 24 GB"
 
 The glue of ``aly_top`` (reset synchronizer, stream forks and merges,
 clock gates) is not placed, and no path between units is timed end to end

@@ -21,7 +21,8 @@ unless a row names another source.
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
    "place and route (``make pnr``) fails", "Only three units are routed. The detailed router of every larger unit is expected to need more memory than a 7 GB run (from ``aly_wr`` up) or a 24 GB machine (from the small ``aly_llr`` up).", "large and small ``aly_pm`` and small ``aly_cfg`` pass at both corners (``implementation.rst``)"
    "small ``aly_rd`` misses setup after placement", "On eb34009 the worst path runs from ``gate_open`` through an AND2 to ``m_axi_rready``. In the current RTL RREADY is driven from its flop alone, and the unit has not been placed again.", "−142.5 ps at the slow corner (eb34009)"
-   "large ``aly_mmse`` has no netlist", "ABC maps its apply stage, one module of about 441,000 generic cells, for hours and with more than 9 GB. Its timing, boundaries, reset check and power are therefore not known.", "small ``aly_mmse`` meets 333 MHz with +103.9 ps"
+   "large ``aly_mmse`` misses 333 MHz on one port path", "On 03cb1a3 the path from ``cfg_all_job`` to ``mmse_idft_valid`` misses by 316.7 ps, and every internal path meets with +597.0 ps. Since 907ff99 the route of each output rides in the output FIFO, which removes that path, but the unit has not been synthesized again (a run takes two hours).", "−316.7 ps (03cb1a3)"
+   "reset check of the large ``aly_mmse`` not run", "The Icarus compile of its 1.2-million-cell netlist runs out of memory under 9 GB. It needs the 14 GB limit that ``scripts/netlist.sh`` sets by default.", "no verdict"
    "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and none of the large build have been made from the current RTL. The large ``aly_mmse`` has no netlist at all.", "small build passes with +752.5 ps (unit netlists of eb34009)"
    "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). No large unit netlists were made on the current RTL.", "small build: 36 of 36 outputs from flops"
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "23 of 24 unit netlists pass the reset check"
@@ -37,8 +38,8 @@ unless a row names another source.
    "power figures without clock tree, wires or glitches", "The netlists are taken before CTS and placement, and the replay has no delays. Macro power comes from placeholder Liberty models.", "55.6 mW of the 69.7 mW in the macro models"
    "``aly_rd`` clocked while waiting for credit", "It keeps its gate open while it holds a paced job, so its flops and eight macros are clocked on 79.6% of the cycles of ``power_one_third``.", "14.6 mW of 69.7 mW"
    "power replay models", "The gate-level replay is a two-state zero-delay simulator that starts every flop at 0, checked against Icarus on ``aly_pm`` and ``aly_cfg`` over 3,000 cycles only.", "totals agree to 0.01%"
-   "multipliers at a duty of 1/6", "20 in the ``aly_rsqrt`` and ``aly_recip`` instances of ``aly_mmse``, its 20 squared magnitudes and 28 in ``aly_qr`` are not shared, because two steps can ask for a root in one cycle.", 
-   "area left in ``aly_mmse``", "The squares of its 20 magnitudes use full multipliers.", 
+   "multipliers at a duty of 1/6", "The 12 multipliers of the four ``aly_rsqrt`` instances of ``aly_mmse`` and 28 in ``aly_qr`` are not shared, because groups may enter at any spacing of 6 cycles or more, so two steps can ask for a root in one cycle.", 
+   "synthesis figures of older RTL", "Of the units changed since their synthesis rows, the small ``aly_rd``, ``aly_wr`` and ``aly_qr`` were synthesized again and the small ``aly_wr``, ``aly_llr`` and ``aly_lin`` placed again, and each meets 333 MHz. The other rows of ``aly_rd``, ``aly_wr``, ``aly_llr``, ``aly_lin``, ``aly_qr``, ``aly_mmse``, ``aly_kb_collect`` and ``aly_kb_dispatch`` are of the older RTL that ``implementation.rst`` names, because a large-build synthesis takes up to three hours per unit.", 
    "flop arrays over 4,096 bits", "The selection state of each K-best level stays in flops, because the top-two selection reads every parent on every cycle.", "12,110 bits per level"
    "``aly_mmse`` FIFOs in the large build", "The column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows, and their words already hold every lane, so packing cannot help.", "84 macros"
    "write-channel input paths", "``m_axi_wready`` and ``m_axi_awready`` feed ``aly_wr`` control logic directly, with no skid buffer.", 

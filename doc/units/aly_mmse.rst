@@ -45,9 +45,10 @@ Structure
    "``aly_mmse_step_scale``", "scaling of the pivot row and the inverse column by the root, with one or two multipliers shared by the entries"
    "``aly_mmse_step_lanes``", "operand selection and the complex product lanes of the Schur and inverse updates"
    "``aly_mmse_step_update``", "carried columns of the state, their updates and the output state"
-   "``aly_mmse_finish``", "diagonal of G^−1, bias, four ``aly_recip`` for the gain, weights B at one antenna pair per cycle"
+   "``aly_mmse_finish``", "diagonal of G^−1 on the weight multipliers, bias, one ``aly_recip`` for the gains of every layer, weights B at one antenna pair per cycle"
    "``aly_mmse_ginv``", "the entries of G^−1 above the diagonal with eight multipliers over five cycles, built only with ``DFTS_EN``"
    "``aly_mmse_apply``", "per-RE projection u = B^H ỹ, half the antennas per cycle, and equalization x̂ = V u"
+   "``aly_mmse_products``", "one product array of the apply, finish, Gram or group inverse stage, kept as its own module so that synthesis maps each array alone"
    "``aly_mmse_pkg``", "internal formats and the result types"
 
 Ports
@@ -180,14 +181,14 @@ Latency and buffers
 .. csv-table::
    :header: "item", "figure"
 
-   "group, last column accepted to result in the FIFO", "floor(j/2) + 1 issue cycles, then 12 + 12 · ``NUM_LAYERS`` cycles (62 for the large build at j = 3)"
-   "channel marker accepted to result FIFO", "12 + 12 · ``NUM_LAYERS`` cycles"
+   "group, last column accepted to result in the FIFO", "floor(j/2) + 1 issue cycles, then the channel marker latency below (63 for the large build at j = 3)"
+   "channel marker accepted to result FIFO", "4 + 12 · ``NUM_LAYERS`` + max(8, 5 + ``NUM_LAYERS``) cycles, that is 61 (large) and 36 (small)"
    "result written to the head of an empty result FIFO", "2 cycles"
    "RE accepted to ``mmse_lin_valid`` or ``mmse_idft_valid``", "8 cycles when the output FIFO is empty"
    "first RE of a group, or RE marker, accepted to ``mmse_white_valid``", "1 cycle when the ginv output FIFO is empty"
    "group rate", "one per 6 cycles"
    "RE rate", "one item (RE or marker) per 2 cycles"
-   "``RESULT_DEPTH``", "ceil((18 + 12 · ``NUM_LAYERS``) / 6) + 2, that is 13 (large) and 9 (small)"
+   "``RESULT_DEPTH``", "ceil((10 + 12 · ``NUM_LAYERS`` + max(8, 5 + ``NUM_LAYERS``)) / 6) + 2, that is 14 (large) and 9 (small)"
    "column FIFO depth", "floor((5 + 12 · ``NUM_LAYERS`` + ``NUM_ANTENNAS`` / 2) / 6) + 1, that is 10 and 6"
    "output FIFO depth", "8"
    "ginv FIFO depth (``DFTS_EN``)", "``RESULT_DEPTH``"
@@ -279,6 +280,12 @@ Bias and gain. For each layer l < L,
 * (Y, E) = ``aly_recip(d_l)``, and gain_l = sat_18(Y · 2^(15−E)) when
   E ≤ 15, else sat_18(rnd_(E−15)(Y)), saturating unsigned at 2^18 − 1.
 
+The squares in d_l are formed on side 0 of the weight multipliers in the
+start cycle, in which they are idle, as V² = (V >>> 8) · V · 2^8 +
+V[7:0] · V, which is exact. One ``aly_recip`` takes the layers one per
+cycle, the last layer first, so the gain of layer 0 is ready 5 + L cycles
+after the start and the finish stage takes max(8, 5 + L) cycles.
+
 Weights. For every antenna a and layer j < L,
 
 * B_aj = sat_24(rnd_11(Σ_(k=0)^(j) h_ak · V_kj)), per component.
@@ -322,8 +329,9 @@ always belong to different entries. A term is rounded in the next cycle
 and added into its entry in the cycle after, one add per entry and cycle,
 and the first term of an entry replaces the old sum. The last sum is
 ready 7 cycles after the start, and the entries saturate on their way into
-the ginv FIFO, which is written together with the result FIFO 8 cycles
-after the start. The header of the group comes from a header FIFO written
+the ginv FIFO, which is written together with the result FIFO. The
+schedule starts max(8, 5 + L) − 8 cycles after the weight stage (one cycle
+in the large build), so the FIFO is written max(8, 5 + L) cycles after it. The header of the group comes from a header FIFO written
 at the same last issue. The ginv FIFO holds DFT-spread groups only, and the
 RE side pops it with the result FIFO.
 
