@@ -150,3 +150,18 @@ finding without a fix is also listed in ``known_issues.rst``.
      - high
      - None. Both cases are beyond the block. ``microarchitecture.rst`` (Mixed traffic) gives both loads, and ``known_issues.rst`` lists them.
      - dfts_mixed_traffic seeds 0, 2 and 3
+   * - R25
+     - An abort that meets a job whose read data the memory holds back. The ABORTED marker leaves ``aly_rd`` at once, so the record is written and counted by COMP_WR with up to 16 read bursts of the job outstanding. Software that frees the job's input buffers on its record can then have them read again.
+     - high
+     - An ABORTED marker leaves only once no read burst of its job is outstanding in either stream, 5 cycles after the last R beat when it waits for it.
+     - rule_abort_outcome seeds 1 and 2 on both builds; the freed-buffer check of the memory model in every job test; ``a_chan_aborted_drained`` and ``a_re_aborted_drained`` in every simulation
+   * - R26
+     - Synthesis of the large ``aly_mmse``. Its apply stage is one module of about 441,000 generic cells, and ABC does not finish it within 9.4 GB.
+     - medium
+     - Every product array of the apply, finish, Gram and group inverse stages is a module of its own (``aly_mmse_products``), so no module that ABC maps is above 78,000 generic cells. The diagonal squares use the idle weight multipliers and one ``aly_recip`` serves every layer.
+     - ``make synth`` of the large ``aly_mmse`` (03cb1a3, 2 hours, 3.58 GB peak); the ``aly_mmse`` unit bench and the top-level tests, which compare every LLR with the bit-true model
+   * - R27
+     - Unit outputs with logic after the last flop (``gate_open`` to ``m_axi_bready`` and ``m_axi_rready``, the ``busy`` decodes, ``llr_wr_ready`` to ``array_llr_ready``, the FIFO read pointer to ``lin_disp_item``) and a ready that crosses ``aly_wr``, ``aly_llr`` and the collector to the engines without a flop. Port buffers at placement take the last 31 to 100 ps, and the small ``aly_wr``, ``aly_llr`` and ``aly_lin`` miss setup.
+     - medium
+     - The outputs are registered. Two-entry skid buffers with a registered ready cut the ready chain at ``aly_wr``, ``aly_llr``, the collector and the dispatcher, so no ready crosses more than one unit boundary without a flop, at full rate. RREADY, BREADY and ARLEN come straight from flops.
+     - placement of the small ``aly_wr``, ``aly_llr`` and ``aly_lin`` (4354a8d, setup met); ``make outputs`` on the small build; kb_throughput, perf_target1_k8 and perf_target2
