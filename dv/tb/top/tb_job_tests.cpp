@@ -129,7 +129,9 @@ void apply_fault(Tb& tb, Job& job, int code) {
     case ALY_FIELD_ALIGN: {
       const int word = (int)tb.uniform(ALY_DESC_RE_BASE,
                                        (d[0] & ALY_D0_TWO_CW) ? 7 : 6);
-      d[word] += 4 * (uint32_t)tb.uniform(1, 7);
+      // Set the low bits rather than add to them, so that a second ALIGN
+      // fault on the same word cannot bring it back to a multiple of 32.
+      d[word] = (d[word] & ~31u) | 4 * (uint32_t)tb.uniform(1, 7);
       break;
     }
     default: {
