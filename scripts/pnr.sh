@@ -28,6 +28,23 @@ export TMPDIR=/tmp
 export NUM_CORES=${NUM_CORES:-2}
 memory=${ALY_PNR_MEMORY_KB:-6000000}
 
+# Run the flow on jemalloc. The detailed router frees its workers a batch
+# at a time, and glibc keeps most of the freed pages, so the router's
+# resident size grows with the die. Unused address space is given back as
+# well, because the limit below counts virtual memory.
+allocator=${ALY_PNR_ALLOCATOR-/usr/lib/x86_64-linux-gnu/libjemalloc.so.2}
+if [ -n "$allocator" ]; then
+  if [ ! -r "$allocator" ]; then
+    echo "pnr: no allocator $allocator, install libjemalloc2 or set ALY_PNR_ALLOCATOR empty for glibc"
+    exit 2
+  fi
+  export LD_PRELOAD=$allocator
+  export MALLOC_CONF=retain:false,dirty_decay_ms:1000,muzzy_decay_ms:0
+  echo "pnr: flow runs on $allocator"
+else
+  echo "pnr: flow runs on glibc malloc"
+fi
+
 # Stop after detailed placement when ALY_PNR_STAGE is place, for units
 # whose router does not fit the machine.
 export ALY_PNR_STAGE=${ALY_PNR_STAGE:-route}
