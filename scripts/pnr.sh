@@ -28,19 +28,26 @@ export TMPDIR=/tmp
 export NUM_CORES=${NUM_CORES:-2}
 memory=${ALY_PNR_MEMORY_KB:-6000000}
 
-# Run the flow on jemalloc. The detailed router frees its workers a batch
-# at a time, and glibc keeps most of the freed pages, so the router's
-# resident size grows with the die. Unused address space is given back as
-# well, because the limit below counts virtual memory.
-allocator=${ALY_PNR_ALLOCATOR-/usr/lib/x86_64-linux-gnu/libjemalloc.so.2}
-if [ -n "$allocator" ]; then
-  if [ ! -r "$allocator" ]; then
-    echo "pnr: no allocator $allocator, install libjemalloc2 or set ALY_PNR_ALLOCATOR empty for glibc"
+# Run the flow on jemalloc. glibc keeps the memory that the detailed
+# router frees after each batch of workers, and pin access spends much of
+# its time in malloc and free. Freed address space is unmapped as well,
+# because the limit below counts virtual memory. An empty
+# ALY_PNR_ALLOCATOR runs the flow on glibc.
+if [ -z "${ALY_PNR_ALLOCATOR+set}" ]; then
+  ALY_PNR_ALLOCATOR=$({ ldconfig -p 2>/dev/null || /sbin/ldconfig -p; } | awk '/libjemalloc\.so\.2 /{print $NF; exit}')
+  if [ -z "$ALY_PNR_ALLOCATOR" ]; then
+    echo "pnr: no libjemalloc.so.2, install libjemalloc2 or set ALY_PNR_ALLOCATOR empty to run on glibc"
     exit 2
   fi
-  export LD_PRELOAD=$allocator
+fi
+if [ -n "$ALY_PNR_ALLOCATOR" ]; then
+  if [ ! -r "$ALY_PNR_ALLOCATOR" ]; then
+    echo "pnr: cannot read the allocator $ALY_PNR_ALLOCATOR"
+    exit 2
+  fi
+  export LD_PRELOAD=$ALY_PNR_ALLOCATOR
   export MALLOC_CONF=retain:false,dirty_decay_ms:1000,muzzy_decay_ms:0
-  echo "pnr: flow runs on $allocator"
+  echo "pnr: flow runs on $ALY_PNR_ALLOCATOR"
 else
   echo "pnr: flow runs on glibc malloc"
 fi
