@@ -28,6 +28,30 @@ export TMPDIR=/tmp
 export NUM_CORES=${NUM_CORES:-2}
 memory=${ALY_PNR_MEMORY_KB:-6000000}
 
+# Run the flow on jemalloc. glibc keeps the memory that the detailed
+# router frees after each batch of workers, and pin access spends much of
+# its time in malloc and free. Freed address space is unmapped as well,
+# because the limit below counts virtual memory. An empty
+# ALY_PNR_ALLOCATOR runs the flow on glibc.
+if [ -z "${ALY_PNR_ALLOCATOR+set}" ]; then
+  ALY_PNR_ALLOCATOR=$({ ldconfig -p 2>/dev/null || /sbin/ldconfig -p; } | awk '/libjemalloc\.so\.2 /{print $NF; exit}')
+  if [ -z "$ALY_PNR_ALLOCATOR" ]; then
+    echo "pnr: no libjemalloc.so.2, install libjemalloc2 or set ALY_PNR_ALLOCATOR empty to run on glibc"
+    exit 2
+  fi
+fi
+if [ -n "$ALY_PNR_ALLOCATOR" ]; then
+  if [ ! -r "$ALY_PNR_ALLOCATOR" ]; then
+    echo "pnr: cannot read the allocator $ALY_PNR_ALLOCATOR"
+    exit 2
+  fi
+  export LD_PRELOAD=$ALY_PNR_ALLOCATOR
+  export MALLOC_CONF=retain:false,dirty_decay_ms:1000,muzzy_decay_ms:0
+  echo "pnr: flow runs on $ALY_PNR_ALLOCATOR"
+else
+  echo "pnr: flow runs on glibc malloc"
+fi
+
 # Stop after detailed placement when ALY_PNR_STAGE is place, for units
 # whose router does not fit the machine.
 export ALY_PNR_STAGE=${ALY_PNR_STAGE:-route}
