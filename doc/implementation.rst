@@ -400,19 +400,22 @@ Cells and area count standard cells (with buffers, hold and tie cells,
 without fillers and taps) and macros. Slack is the worst after detailed
 route on extracted wires. Peak memory is the largest peak resident memory
 of one flow step, and flow time the sum of the flow's steps on two cores.
-The runs used ``NUM_CORES=2`` and ``ALY_PNR_MEMORY_KB=7000000``
-(5,000,000 for the small ``aly_pm``).
+The runs used ``NUM_CORES=2`` (one core for the small ``aly_pm``) and
+``ALY_PNR_MEMORY_KB=7000000``. The commit is that of the scripts, and the
+RTL of ``aly_pm`` and ``aly_cfg`` is the same on all of them.
 
 .. csv-table:: ``make pnr`` (``scripts/pnr.sh <build> <work> <unit>``)
    :header: "unit", "build", "cells", "area (µm²)", "utilization", "unrouted", "DRC", "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "flow time (min)", "peak memory (GB)", "reset check", "commit"
 
-   "``aly_pm``", "large", "6,243", 760, "42.1%", 0, 0, "+89.2", "+24.5", "+208.2", "+8.9", 128, 2.4, "pass", "b686570"
-   "``aly_pm``", "small", "5,421", 661, "41.9%", 0, 0, "+91.2", "+26.5", "+207.0", "+7.4", 58, 3.4, "pass", "db9bba7"
-   "``aly_cfg``", "small", "19,452", "3,290", "48.7%", 0, 0, "+3.5", "+26.9", "+56.1", "+0.1", 170, 5.9, "pass", "db9bba7"
+   "``aly_pm``", "large", "6,243", 760, "42.1%", 0, 0, "+89.2", "+24.5", "+208.2", "+8.9", 17, 2.1, "pass", "0d1b60a"
+   "``aly_pm``", "small", "5,421", 661, "41.9%", 0, 0, "+91.2", "+26.5", "+207.0", "+7.4", 16, 3.0, "pass", "d8dd71c"
+   "``aly_cfg``", "large", "19,721", "3,315", "49.1%", 0, 0, "+5.1", "+28.5", "+56.5", "+0.2", 65, 5.9, "pass", "eb34009"
+   "``aly_cfg``", "small", "19,452", "3,290", "48.7%", 0, 0, "+3.5", "+26.9", "+56.1", "+0.1", 65, 5.3, "pass", "0d1b60a"
 
-Each of the three passes. The worst setup path of ``aly_pm`` is a
+Each of the four passes. The large ``aly_cfg`` ran on glibc, the others on
+jemalloc (Router memory). The worst setup path of ``aly_pm`` is a
 ``unit_gate_open`` output, which carries a hold buffer so that it holds for
-70 ps after the unit's own edge. The worst setup path of the small
+70 ps after the unit's own edge. The worst setup path of
 ``aly_cfg`` runs from ``rst_n`` through the AND gate to ``s_axil_arready``,
 and its worst hold path ends at a register-file macro of the job ring,
 whose single Liberty view is used at both corners.
@@ -438,52 +441,72 @@ Router memory
 ~~~~~~~~~~~~~
 
 The detailed router cuts the die into workers of 7 × 7 global-route cells
-and routes them in four checkerboard batches per iteration. A finished
-worker keeps its nets and its own rule checker until its batch ends, so
-the router grows through the first quarter of an iteration and its peak
-follows the instances in a quarter of the die. A larger die, a lower
-utilization or a wider pin spacing does not lower that peak. Every
-violation box left for the stubborn-tile iterations adds about 0.41 to
-0.45 GB, because the box is routed nine times with every worker kept.
+(about 4 µm square on ASAP7) and routes them in four batches per
+iteration. It keeps every worker of a batch, with its design-rule checker
+and routing grid, until the batch ends. Each worker checks a box widened
+by a fixed 2 µm margin, four times its own area, which holds the V1 via
+arrays of the power rails and the M1 pins of the cells. The peak is
+therefore set by the workers of one batch, about 30 to 40 MB each, or
+0.45 MB per synthesized cell. In a heap profile of the large ``aly_cfg``
+15% into its first iteration, 2.75 GB were live, 1.7 GB of them the rule
+checkers of finished workers and 0.40 GB their grids.
 
-.. csv-table:: Router peak, first iteration of detailed route (``5_2_route.log``)
-   :header: "unit", "build", "synthesized cells", "first-iteration peak (GB)", "per synthesized cell (MB)", "whole step (GB)", "commit"
+``scripts/pnr.sh`` runs the flow on jemalloc (``libjemalloc.so.2``, Debian
+package ``libjemalloc2``) with ``MALLOC_CONF=retain:false``, so the router
+gives the memory of a finished batch back and ``ulimit -v`` sees about the
+resident size. The script fails if the library is missing, and
+``ALY_PNR_ALLOCATOR=`` (empty) runs the flow on glibc. The allocator does
+not change the routing.
 
-   "``aly_pm``", "small", "5,010", 2.07, 0.41, 3.46, "db9bba7"
-   "``aly_pm``", "large", "5,805", "1.74 (to 50%)", 0.30, 2.51, "b686570"
-   "``aly_cfg``", "small", "12,479", 5.58, 0.45, "6.18 resident, 6.42 virtual", "db9bba7"
+.. csv-table:: Small ``aly_cfg`` (12,479 synthesized cells), the same inputs on both allocators
+   :header: "figure", "glibc (db9bba7)", "jemalloc (0d1b60a)"
 
-The limit of a run is set with ``ulimit -v`` and so counts virtual memory.
-To route ``aly_cfg`` you need about 6.5 GB free for the router. The units
-not routed are listed below with an estimate of 0.35 MB per synthesized
-cell for the first iteration. The small ``aly_cfg`` took 0.45 MB per cell
-and grew again in its second iteration, so the estimates are low by at
-least a quarter.
+   "detailed-route step peak, resident", "6,176,072 kB", "5,580,128 kB"
+   "first-iteration router peak", "5.58 GB", "5.20 GB"
+   "memory between batches", "stays at the peak", "about 1.1 GB"
+   "detailed route time", "131 min", "35.5 min"
+   "violations per iteration, DRC, slack", "3,665, 332, 160, 8, 3, 3, 0; 0 DRC; the same slack", "the same"
 
-.. csv-table:: Units not routed, best figure from synthesis (slow corner, ideal clocks)
+A denser die lowers the peak only a little. The small ``aly_cfg`` at 65%
+utilization (``CORE_UTILIZATION=65 PLACE_DENSITY=0.75``, die 66.5 µm
+against 84.3 µm) routed with no DRC violation and met timing, with a step
+peak of 5,046,840 kB, 10% below the same run at 40%, but it left 6,731
+violations after the first iteration against 3,665 and took 45.6 minutes
+of detailed route against 35.5. The config keeps 40%. Virtual memory
+exceeded resident memory by only 0.24 GB on glibc, so ``ulimit -v`` is not
+the cause, and the router already takes M2 to M7 from the global router.
+Fewer threads were not measured.
+
+At 0.45 MB per synthesized cell every unit from ``aly_wr`` up needs more
+than 7 GB, and from the small ``aly_llr`` up more than a 24 GB machine
+gives one run. No unit was routed at reduced size.
+
+.. csv-table:: Units not routed, best figure from synthesis (slow corner, ideal clocks), router estimate at 0.45 MB per cell
    :header: "unit", "build", "cells", "synthesis slack (ps)", "router estimate (GB)", "reason"
 
-   "``aly_cfg``", "large", "12,482", "+74.9", 4.4, "not run, expected near the small ``aly_cfg``"
-   "``aly_kb_collect``", "large", "7,337", "+144.2", 2.6, "not run"
-   "``aly_kb_collect``", "small", "6,453", "+210.2", 2.3, "not run"
-   "``aly_kb_dispatch``", "large", "24,589", "+125.6", 8.6, "router expected past 7,000,000 kB"
-   "``aly_kb_dispatch``", "small", "22,150", "+105.6", 7.8, "router expected past 7,000,000 kB"
-   "``aly_wr``", "large", "31,363", "+71.8", 11.0, "router expected past 7,000,000 kB"
-   "``aly_wr``", "small", "30,012", "+70.0 (placed: −78.3)", 10.5, "router expected past 7,000,000 kB"
-   "``aly_llr``", "small", "60,669", "+77.5 (placed: −51.2)", 21.2, "router expected near 24 GB"
-   "``aly_lin``", "small", "85,337", "+68.7 (placed: −97.2)", 29.9, "router expected past 24 GB"
-   "``aly_rd``", "small", "86,395", "+74.5", 30.2, "router expected past 24 GB"
-   "``aly_llr``", "large", "105,547", "+77.5", 36.9, "router expected past 24 GB"
-   "``aly_rd``", "large", "135,134", "+74.5", 47.3, "router expected past 24 GB"
-   "``aly_lin``", "large", "152,167", "+43.1", 53.3, "router expected past 24 GB"
-   "``aly_idft``", "large", "174,775", "+110.3", 61.2, "router expected past 24 GB"
-   "``aly_white``", "large", "193,438", "+57.5", 67.7, "router expected past 24 GB"
-   "``aly_qr``", "small", "275,611", "+80.7", 96.5, "router expected past 24 GB, to be split into its steps"
-   "``aly_mmse``", "small", "379,152", "+103.9", 132.7, "router expected past 24 GB, to be split into its steps"
-   "``aly_kb``", "small", "379,322", "+52.2", 132.8, "router expected past 24 GB"
-   "``aly_qr``", "large", "1,095,805", "+49.8", 383.5, "router expected past 24 GB, to be split into its steps"
-   "``aly_kb``", "large", "1,132,327", "+72.1", 396.3, "router expected past 24 GB"
-   "``aly_mmse``", "large", "1,215,867", "−316.7", , "router expected past 24 GB"
+   "``aly_kb_collect``", "large", "7,337", "+144.2", 3.3, "not run"
+   "``aly_kb_collect``", "small", "6,453", "+210.2", 2.9, "not run"
+   "``aly_kb_dispatch``", "small", "22,150", "+105.6", 10.0, "router past the 7,000,000 kB of one run"
+   "``aly_kb_dispatch``", "large", "24,589", "+125.6", 11.1, "router past the 7,000,000 kB of one run"
+   "``aly_wr``", "large", "31,363", "+71.8", 14.1, "router past the 7,000,000 kB of one run"
+   "``aly_wr``", "small", "31,740", "+373.6 (placed: +281.3)", 14.3, "router past the 7,000,000 kB of one run"
+   "``aly_llr``", "small", "60,669", "+77.5 (placed: +242.5)", 27.3, "router past 24 GB"
+   "``aly_lin``", "small", "85,337", "+68.7 (placed: +311.7)", 38.4, "router past 24 GB"
+   "``aly_rd``", "small", "86,421", "+111.9", 38.9, "router past 24 GB"
+   "``aly_llr``", "large", "105,547", "+77.5", 47.5, "router past 24 GB"
+   "``aly_rd``", "large", "135,134", "+74.5", 60.8, "router past 24 GB"
+   "``aly_lin``", "large", "152,167", "+43.1", 68.5, "router past 24 GB"
+   "``aly_idft``", "large", "174,775", "+110.3", 78.6, "router past 24 GB"
+   "``aly_white``", "large", "193,438", "+57.5", 87.0, "router past 24 GB"
+   "``aly_qr``", "small", "206,332", "+80.7", 92.8, "router past 24 GB"
+   "``aly_mmse``", "small", "379,152", "+103.9", 170.6, "router past 24 GB"
+   "``aly_kb``", "small", "379,322", "+52.2", 170.7, "router past 24 GB"
+   "``aly_qr``", "large", "1,095,805", "+49.8", 493.1, "router past 24 GB"
+   "``aly_kb``", "large", "1,132,327", "+72.1", 509.5, "router past 24 GB"
+   "``aly_mmse``", "large", "1,215,867", "−316.7", 547.1, "router past 24 GB"
+
+The cells and slack of each row are those of its synthesis row, and the
+placed slack that of the placed units above.
 
 The glue of ``aly_top`` (reset synchronizer, stream forks and merges,
 clock gates) is not placed, and no path between units is timed end to end

@@ -13,13 +13,12 @@ unless a row names another source.
    :header: "item", "reason", "best figure"
    :widths: 25, 50, 25
 
-   "``dfts_mixed_traffic`` seed 0 fails: LTE-A 4 × 1,200 DFT-spread and full-band CP-OFDM on air together, G = 2", "Reads and input credit are in job order (design review R19), and the pair needs 0.894 beats per cycle, 99% of the read port at 10% wait states (R24).", "CP-OFDM 10,144 cycles against 3,000, DFT-spread 16,917"
-   "``dfts_mixed_traffic`` seed 1 fails: the same at G = 12", "Reads and input credit are in job order (R19), so a symbol that ends later waits for the records of the job ahead of it.", "CP-OFDM 3,490 cycles against 3,000, DFT-spread 11,920"
-   "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 2", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 42,030 cycles, DFT-spread 54,959"
-   "``dfts_mixed_traffic`` seed 3 fails: the same at G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 32,889 cycles, DFT-spread 45,823"
-   "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle. ``.ci/run`` of d906dc0.", "CP-OFDM 3,019 cycles against 3,000"
+   "``dfts_mixed_traffic`` seed 0 fails: LTE-A 4 × 1,200 DFT-spread and full-band CP-OFDM on air together, G = 2", "Reads and input credit are in job order (design review R19), and the pair needs 0.894 beats per cycle, 99% of the read port at 10% wait states (R24).", "CP-OFDM 10,226 cycles against 3,000, DFT-spread 17,015 (7032aec)"
+   "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 2", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 45,333 cycles, DFT-spread 59,868 (7032aec)"
+   "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 29,765 cycles, DFT-spread 44,303 (7032aec)"
+   "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM 3,762 cycles against 3,000 (7032aec)"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
-   "place and route (``make pnr``) fails", "Only three units are routed. The detailed router of every larger unit is expected to need more memory than a 7 GB run (from ``aly_wr`` up) or a 24 GB machine (from the small ``aly_llr`` up).", "large and small ``aly_pm`` and small ``aly_cfg`` pass at both corners (``implementation.rst``)"
+   "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than a 24 GB machine gives one run. No unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds pass at both corners"
    "small ``aly_rd`` misses setup after placement", "On eb34009 the worst path runs from ``gate_open`` through an AND2 to ``m_axi_rready``. In the current RTL RREADY is driven from its flop alone, and the unit has not been placed again.", "−142.5 ps at the slow corner (eb34009)"
    "large ``aly_mmse`` misses 333 MHz on one port path", "On 03cb1a3 the path from ``cfg_all_job`` to ``mmse_idft_valid`` misses by 316.7 ps, and every internal path meets with +597.0 ps. Since 907ff99 the route of each output rides in the output FIFO, which removes that path, but the unit has not been synthesized again (a run takes two hours).", "−316.7 ps (03cb1a3)"
    "reset check of the large ``aly_mmse`` not run", "The Icarus compile of its 1.2-million-cell netlist runs out of memory under 9 GB. It needs the 14 GB limit that ``scripts/netlist.sh`` sets by default.", "no verdict"
@@ -28,7 +27,7 @@ unless a row names another source.
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "23 of 24 unit netlists pass the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
    "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +752.5 ps (eb34009)"
-   "CI time on 8 cores not shown", "``.ci/run`` has not been measured on 8 cores on this RTL. The 2-core limit of 120 minutes is met.", "85 min 23 s on 2 cores (7030a4d), 33 min 53 s on 4 cores (bad7e20)"
+   "CI time on 2 cores not measured on this RTL", "``.ci/run`` of 7032aec took 11 min 3 s on 8 cores. The last 2-core run (7030a4d, 85 min 23 s) came before the -O1 testbench builds, which halve the build time.", "85 min 23 s on 2 cores (7030a4d)"
    "``make formal`` near its time limit", "Proof times vary with the host. ``kb_seed_list`` and ``kb_level`` have reached the 600 s limit of ``scripts/formal.py``, and a time-out fails the target.", "57 s and 106 s"
    "unbounded write-order proof not closed", "``dv/formal/wr_stream`` passes its base case, but its induction step is undecided after 2,400 s, so it stays outside CI. ``wr_order`` proves the write order to depth 11 and completion to depth 21.", "base case at depth 1"
    "record-after-response proof outside CI", "``dv/formal/wr_record`` passes by k-induction but takes longer than the 600 s limit. It covers the issue stage of ``aly_wr`` with two contexts.", "pass in 1,440 s"

@@ -825,59 +825,52 @@ more than once in their file and lines already in ``left.tsv``.
 Results
 -------
 
-The figures below are from the ``.ci/run`` of commits 7030a4d and bad7e20,
-which gave the same figures, except where a row names another run. Every
-run passed except the listed known failures (``dfts_mixed_traffic`` seeds 0
-to 3 and 6), and the
-LLRs and records of those runs matched the model as well.
+The target, ``dfts_mixed_traffic``, coverage, proof and mutant figures
+below are from the ``.ci/run`` of commit 7032aec, whose RTL is that of the
+release. The figures of the rule and outcome tests are from the runs of
+commits 7030a4d and bad7e20 unless a row names another run. Every run
+passed except the listed known failures (``dfts_mixed_traffic`` seeds 0, 2,
+3 and 6), and the LLRs and records of those runs matched the model as
+well.
 
 .. csv-table:: Target figures, ``make test``
    :header: "figure", "test", "requirement", "measured"
 
-   "target 1, K = 8, one engine, 20% wait states, G = 2 to 12", "``perf_target1_k8`` seeds 0 to 3", "166,500 cycles", "158,316 to 158,344 cycles"
-   "target 1, K = 16, both engines, G = 2", "``perf_target1_k16``", "166,500 cycles", "158,036 cycles"
-   "target 1, K = 16, load-driven engine count, G = 2", "``perf_target1_k16_auto``", "166,500 cycles", "160,070 cycles"
-   "target 2, CP-OFDM, 10% wait states", "``perf_target2`` seeds 0 and 1", "3,000 cycles", "364 (G = 2) and 337 (G = 12) cycles worst"
-   "target 2, DFT-spread, air rate", "``dfts_perf_target2``, ``perf_target2_dfts``", "20,000 cycles", "8,918 (LTE-A 4 × 1,200) and 9,159 (NR 1 × 3,240) cycles worst"
+   "target 1, K = 8, one engine, 20% wait states, G = 2 to 12", "``perf_target1_k8`` seeds 0 to 3", "166,500 cycles", "158,328 to 158,339 cycles"
+   "target 1, K = 16, both engines, G = 2", "``perf_target1_k16``", "166,500 cycles", "158,041 cycles"
+   "target 1, K = 16, load-driven engine count, G = 2", "``perf_target1_k16_auto``", "166,500 cycles", "160,086 cycles"
+   "target 2, CP-OFDM, 10% wait states", "``perf_target2`` seeds 0 and 1", "3,000 cycles", "375 (G = 2) and 342 (G = 12) cycles worst"
+   "target 2, DFT-spread, air rate", "``dfts_perf_target2``, ``perf_target2_dfts``", "20,000 cycles", "8,921 (LTE-A 4 × 1,200) and 9,977 (NR 1 × 3,240) cycles worst"
    "target 4, enable activity at one-third load", "``perf_target4`` seeds 0 to 3", "40% per unit", "table below"
-
-On the RTL of 4354a8d, with the skid buffers and registered readies of
-``aly_wr``, ``aly_llr``, ``aly_lin`` and the K-best array, seed 0 of the
-large build gives 158,339 cycles in ``perf_target1_k8`` and 375 cycles
-worst in ``perf_target2``.
 
 .. csv-table:: Target 4, ``make test`` (``perf_target4``), flop-weighted enable activity
    :header: "unit", "flop bits counted", "seed 0 (CP-OFDM, G = 2)", "seed 1 (CP-OFDM, G = 12)", "seed 2 (DFT-spread, G = 2)", "seed 3 (DFT-spread, G = 12)", "limit"
 
    "K-best engines together", "267,288", "3.8%", "3.8%", "3.8%", "3.8%", "40%"
-   "``aly_qr``", "42,164", "8.9%", "2.2%", "0.9%", "0.9%", "40%"
+   "``aly_qr``", "33,968", "10.7%", "2.7%", "1.1%", "1.1%", "40%"
    "``aly_idft``", "12,072", "0.0%", "0.0%", "27.0%", "27.0%", "40%"
-
-The ``aly_qr`` row is of the RTL of bad7e20. The RTL of cd4c444 counts
-33,968 flop bits in ``aly_qr`` (``units/aly_qr.rst``), and its activity has
-not been measured.
 
 At one-third load the credited load stays below the reset HIGH threshold,
 so ENGINE_MODE 0 feeds one engine and the other stays gated.
 
-.. csv-table:: ``dfts_mixed_traffic``, worst latency in cycles, ``make test`` (``.ci/run`` of commits d906dc0 and 7030a4d)
+.. csv-table:: ``dfts_mixed_traffic``, worst latency in cycles, ``make test`` (``.ci/run`` of commit 7032aec)
    :header: "seed", "traffic", "CP-OFDM worst (limit 3,000)", "DFT-spread worst (limit 20,000)", "result"
 
-   0, "together, LTE-A 4 × 1,200, G = 2", "10,144", "16,917", "fails, known issue"
-   1, "together, LTE-A 4 × 1,200, G = 12", "3,490", "11,920", "fails, known issue"
-   2, "together, NR 1 × 3,240, G = 2", "42,030", "54,959", "fails, known issue"
-   3, "together, NR 1 × 3,240, G = 12", "32,889", "45,823", "fails, known issue"
-   4, "after a DFT-spread symbol, LTE-A, G = 2", "2,021", "14,735", "pass"
-   5, "after a DFT-spread symbol, LTE-A, G = 12", 369, "14,743", "pass"
-   6, "after a DFT-spread symbol, NR 1 × 3,240, G = 2", "3,019", "15,486", "fails, known issue"
-   7, "after a DFT-spread symbol, NR 1 × 3,240, G = 12", "1,060", "15,498", "pass"
+   0, "together, LTE-A 4 × 1,200, G = 2", "10,226", "17,015", "fails, known issue"
+   1, "together, LTE-A 4 × 1,200, G = 12", "2,222", "10,659", "pass"
+   2, "together, NR 1 × 3,240, G = 2", "45,333", "59,868", "fails, known issue"
+   3, "together, NR 1 × 3,240, G = 12", "29,765", "44,303", "fails, known issue"
+   4, "after a DFT-spread symbol, LTE-A, G = 2", "2,035", "14,744", "pass"
+   5, "after a DFT-spread symbol, LTE-A, G = 12", 365, "14,726", "pass"
+   6, "after a DFT-spread symbol, NR 1 × 3,240, G = 2", "3,762", "16,308", "fails, known issue"
+   7, "after a DFT-spread symbol, NR 1 × 3,240, G = 12", 600, "16,304", "pass"
 
 Seeds 0 to 3 run a full-band NR CP-OFDM carrier beside a DFT-spread carrier
 whose symbols overlap, one job per symbol in the order the symbols end.
-They fail because reads and input credit are in job order (R19), and for
-seeds 0, 2 and 3 because the load exceeds the rate of ``aly_mmse``,
-``aly_qr`` or the read port (R21, R24). Seed 6 misses by 19 cycles, the
-CP-OFDM symbol right after an NR 1 × 3,240 DFT-spread symbol at G = 2.
+Seeds 0, 2 and 3 fail because reads and input credit are in job order
+(R19) and the load exceeds the rate of ``aly_mmse``, ``aly_qr`` or the read
+port (R21, R24). Seed 6 misses by 762 cycles, the CP-OFDM symbol right
+after an NR 1 × 3,240 DFT-spread symbol at G = 2.
 
 .. csv-table::
    :header: "figure", "measured"
@@ -906,37 +899,31 @@ CP-OFDM symbol right after an NR 1 × 3,240 DFT-spread symbol at G = 2.
    :header: "test", "figure", "large, seeds 1 and 2", "small, seeds 1 and 2"
 
    "``rule_abort_outcome``", "first jobs completed OK, jobs completed ABORTED as expected", "6 and 9, 6 and 9", "6 and 9, 6 and 9"
-   "``rule_abort_outcome``", "held jobs whose ABORTED record COMP_WR counted while their reads were outstanding", "none, none", "none, none"
+   "``rule_abort_outcome``", "held jobs whose ABORTED record COMP_WR counted while their reads were outstanding (d878d55)", "none, none", "none, none"
    "``rule_abort_outcome``", "ABORT_DONE read as set with reads outstanding, read bursts accepted from the answer to an ABORT write to ABORT_DONE", "0 and 0, 0 and 0", "0 and 0, 0 and 0"
    "``rule_invalid_no_reads``", "INVALID jobs of all jobs, paced jobs, read bursts checked", "18 of 34, 4, 165 and 17 of 38, 6, 251", "22 of 38, 7, 101 and 14 of 33, 5, 121"
    "``rule_ring_tail_wrap``", "heads of the sweeps", "0, 120, 114 and 0, 60, 15, 90, 47", "0, 95, 90, 59 and 0, 120, 80, 18"
    "``rule_ring_tail_wrap``", "tail writes accepted, refused and leaving the ring full, jobs run", "13, 42, 41, 306 and 32, 65, 31, 359", "38, 66, 24, 379 and 26, 65, 42, 338"
    "``rule_quiesce_waits``", "rounds with the quiesce held when the reopen was asked for, PM_STATUS reads while it was held", "6 of 6, 1,599 and 6 of 6, 1,607", "not run"
 
-``rule_abort_outcome`` fails on seeds 1 and 2 of both builds: COMP_WR counts
-the ABORTED record of a job whose read data the memory holds back while 3
-to 16 of its read bursts are still outstanding. ABORT_DONE comes after the
-last read beat in every round.
-
-.. csv-table:: Code coverage, ``make coverage``, ``.ci/run`` of commit d906dc0 (149 large, 103 small and 147 unit runs)
+.. csv-table:: Code coverage, ``make coverage``, ``.ci/run`` of commit 7032aec (184 large, 134 small and 147 unit runs)
    :header: "folder", "lines", "branches"
 
    "``cfg``", "357 of 357, 100.0%", "170 of 170, 100.0%"
-   "``common``", "116 of 116, 100.0%", "94 of 94, 100.0%"
+   "``common``", "132 of 132, 100.0%", "106 of 106, 100.0%"
    "``idft``", "707 of 711, 99.4%", "283 of 285, 99.3%"
-   "``kb``", "805 of 836, 96.3%", "285 of 298, 95.6%"
-   "``lin``", "190 of 198, 96.0%", "70 of 76, 92.1%"
-   "``llr``", "240 of 264, 90.9%", "109 of 129, 84.5%"
-   "``mmse``", "935 of 972, 96.2%", "330 of 352, 93.8%"
+   "``kb``", "807 of 838, 96.3%", "282 of 295, 95.6%"
+   "``lin``", "193 of 201, 96.0%", "73 of 79, 92.4%"
+   "``llr``", "245 of 269, 91.1%", "112 of 132, 84.8%"
+   "``mmse``", "998 of 1,035, 96.4%", "319 of 342, 93.3%"
    "``pm``", "151 of 151, 100.0%", "88 of 88, 100.0%"
-   "``qr``", "774 of 780, 99.2%", "334 of 344, 97.1%"
-   "``rd``", "556 of 568, 97.9%", "265 of 274, 96.7%"
+   "``qr``", "819 of 825, 99.3%", "347 of 356, 97.5%"
+   "``rd``", "557 of 569, 97.9%", "265 of 274, 96.7%"
    "``white``", "835 of 871, 95.9%", "323 of 349, 92.6%"
-   "``wr``", "333 of 333, 100.0%", "160 of 160, 100.0%"
-   "total", "5,999 of 6,157, 97.4%", "2,511 of 2,619, 95.9%"
+   "``wr``", "338 of 338, 100.0%", "163 of 163, 100.0%"
+   "total", "6,139 of 6,297, 97.5%", "2,531 of 2,639, 95.9%"
 
-All 41 cover points were hit. The totals, 97.4% of lines and 95.9% of
-branches, are those of the ``.ci/run`` of 7030a4d and bad7e20 as well.
+All 41 cover points were hit.
 Failing runs write no coverage, so the known failures are not counted.
 
 Run times
