@@ -165,3 +165,8 @@ finding without a fix is also listed in ``known_issues.rst``.
      - medium
      - The outputs are registered. Two-entry skid buffers with a registered ready cut the ready chain at ``aly_wr``, ``aly_llr``, the collector and the dispatcher, so no ready crosses more than one unit boundary without a flop, at full rate. RREADY, BREADY and ARLEN come straight from flops.
      - placement of the small ``aly_wr``, ``aly_llr`` and ``aly_lin`` (4354a8d, setup met); ``make outputs`` on the small build; kb_throughput, perf_target1_k8 and perf_target2
+   * - R28
+     - Routing a unit of 12,479 synthesized cells (the small ``aly_cfg``) takes 6.2 GB and 170 minutes, so every larger unit looks out of reach. The detailed router keeps every worker of a batch with its rule checker until the batch ends, about 0.45 MB per synthesized cell on ASAP7, and on glibc it never returns the memory between batches.
+     - medium
+     - The flow runs on jemalloc, which returns a finished batch's memory and cuts detailed route from 131 to 35.5 minutes. The peak itself is the router's, so units from ``aly_wr`` up are listed with their synthesis and placement figures.
+     - ``make pnr`` of ``aly_pm`` and ``aly_cfg`` in both builds (0d1b60a, d8dd71c, eb34009); a heap profile of the large ``aly_cfg`` router
