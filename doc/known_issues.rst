@@ -22,7 +22,7 @@ unless a row names another source.
    "small ``aly_rd`` misses setup after placement", "On eb34009 the worst path runs from ``gate_open`` through an AND2 to ``m_axi_rready``. In the current RTL RREADY is driven from its flop alone, and the unit has not been placed again.", "−142.5 ps at the slow corner (eb34009)"
    "large ``aly_mmse`` misses 333 MHz on one port path", "On 03cb1a3 the path from ``cfg_all_job`` to ``mmse_idft_valid`` misses by 316.7 ps, and every internal path meets with +597.0 ps. Since 907ff99 the route of each output rides in the output FIFO, which removes that path, but the unit has not been synthesized again (a run takes two hours).", "−316.7 ps (03cb1a3)"
    "reset check of the large ``aly_mmse`` not run", "The Icarus compile of its 1.2-million-cell netlist runs out of memory under 9 GB. It needs the 14 GB limit that ``scripts/netlist.sh`` sets by default.", "no verdict"
-   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and none of the large build have been made from the current RTL. The large ``aly_mmse`` has no netlist at all.", "small build passes with +752.5 ps (unit netlists of eb34009)"
+   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and the large build's unit netlists were not made again from the current RTL in one run (a large-build synthesis takes up to three hours per unit).", "small build passes with +752.5 ps (unit netlists of eb34009)"
    "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). No large unit netlists were made on the current RTL.", "small build: 36 of 36 outputs from flops"
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "23 of 24 unit netlists pass the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
