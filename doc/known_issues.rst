@@ -64,6 +64,5 @@ unless a row names another source.
    "unit stimulus of ``aly_qr``", "Only ``qr_gate`` runs ``aly_qr`` with ``gate_open`` low, and no ``qr_`` test drives INVALID markers.", 
    "unit bench cycle budget above the time-out", "The ``aly_idft`` bench budget of 40 million cycles exceeds the 600 s time-out, so a fault that keeps the ports moving ends as undecided, which still fails. The ``aly_white`` budget has not been timed.", 
    "line counts of combinational blocks", "A branch-free ``always_comb`` block counts as run whenever an input changes, so its line count says little about the stimulus. Branch counts are not affected.", 
-   "run order of ``make test``", "``dv/run_times.tsv`` holds the times of part of the jobs only, so a long large-build run can start late until the file is refreshed from a full run.", 
    "control outputs of the netlist reset check", "An output is judged as control by its name. An output outside the patterns, such as ``cfg_pm_engine_mode``, is only listed if it stays unknown.", "none left unknown"
    "place-and-route verdict script", "``scripts/pnr_table.py`` has read real reports of passing routed units and failing placed units only. A routed unit with violations left was checked on made-up reports.", 
