@@ -711,7 +711,7 @@ tasks, one proof per job slot, each under ``ulimit -v`` of 4 GB and a
 A folder that holds an ``OUTSIDE_CI`` file is skipped, and the runner
 prints the reason in the file.
 
-.. csv-table:: Proofs of ``make formal``, all passed in the ``.ci/run`` of commit bad7e20, run time of a single run of each
+.. csv-table:: Proofs of ``make formal``, all passed in the ``.ci/run`` of commits bad7e20 and bf3308f, run time of a single run of each on bad7e20
    :header: "property", "harness and task", "sizes", "engine", "depth", "run time"
 
    "every LLR byte is written once, after it entered, with its own value, never after the byte that follows it (``a_stream_order``, ``a_stream_entered``)", "``wr_order``, ``writes``", "``aly_wr``, 2 layers, real widths", "smtbmc yices", "bounded, depth 11", "128 s"
@@ -773,7 +773,7 @@ row whose test is ``proof`` is proved equivalent by
 ``dv/mutants/proofs/prove.sh`` on every run. A waived survivor is listed
 with its reason in ``dv/mutants/waived.tsv``.
 
-.. csv-table:: Mutants of ``dv/mutants/table.tsv``, ``make mutants``, ``.ci/run`` of commit bad7e20
+.. csv-table:: Mutants of ``dv/mutants/table.tsv``, ``make mutants``, ``.ci/run`` of commits bad7e20 and bf3308f, with the same verdicts (26 killed, 3 proved equivalent, 1 waived)
    :header: "id", "unit", "kind", "file", "test", "result"
 
    "M01", "``aly_cfg``", "control", "``rtl/cfg/aly_cfg_port.sv``", "``top small job_invalid 1``", "killed"
@@ -930,18 +930,21 @@ Run times
 ---------
 
 ``.ci/run`` runs the regular checks in a fresh clone. The times below are
-wall-clock times with the machine's cores pinned by ``taskset``, so
-``nproc`` gave the pinned count.
+wall-clock times. The 8-core runs used the whole machine, with layout runs
+of other units beside them, and the 2-core and 4-core runs had the cores
+pinned by ``taskset``.
 
 .. csv-table:: ``.ci/run``
    :header: "commit", "cores", "total", "make test", "lint and elab (beside test)", "coverage", "formal", "mutants", "result"
 
+   "bf3308f", 8, "12 min 15 s", "400 s", "112 s", "1 s", "179 s", "151 s", "pass"
+   "7032aec", 8, "11 min 3 s", "384 s", "109 s", "1 s", "150 s", "125 s", "one test failed on a testbench fault, fixed in 51b053d"
    "7030a4d", 2, "85 min 23 s", "3,796 s (465 jobs, 7,200 processor s)", "272 s", "3 s", "269 s", "1,045 s (2,042 processor s)", "pass"
    "bad7e20", 4, "33 min 53 s", "1,433 s (479 jobs, 5,304 processor s)", "203 s", "2 s", "122 s", "467 s (1,816 processor s)", "pass"
 
 The requirement is under 30 minutes on 8 cores and within 120 minutes on 2.
-The 2-core limit is met. ``.ci/run`` has not been measured on 8 cores on
-this RTL, so the 8-core aim is not shown.
+Both are met on the commits measured. The 2-core run is of older RTL,
+whose testbenches were still built at ``-O2``.
 
 The coverage builds of the top-level testbench and of the ``qr`` and
 ``mmse`` unit benches compile their hot code at ``-O1``, because that
