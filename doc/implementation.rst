@@ -429,12 +429,12 @@ Placed units
    "``aly_wr``", "small", "32,980", "5,419", "40.5%", "+281.3", "+45.6", "+400.3", "−14.1", "4354a8d"
    "``aly_llr``", "small", "68,830", "8,891", "39.5%", "+242.5", "+46.0", "+384.9", "−13.9", "4354a8d"
    "``aly_lin``", "small", "84,883", "10,738", "38.9%", "+311.7", "+45.8", "+410.8", "−14.0", "4354a8d"
-   "``aly_rd``", "small", "85,253", "12,551", "39.8%", "−142.5", "+47.0", "−22.0", "−9.5", "eb34009"
+   "``aly_rd``", "small", "85,309", "12,560", "39.8%", "−24.7", "+39.9", "+172.7", "−14.1", "bf3308f"
 
 ``aly_wr``, ``aly_llr`` and ``aly_lin`` meet setup at the slow corner after
-placement. ``aly_rd`` of eb34009 misses it on ``gate_open`` through an AND2
-to ``m_axi_rready``. In the current RTL RREADY comes from its flop alone,
-and the unit has not been placed again. The negative hold slack at the fast
+placement. ``aly_rd`` misses it by 24.7 ps on the path from the read
+pointer of its RE output FIFO to ``rd_re_item``, the path that a skid
+buffer after the output FIFO removed from ``aly_lin``. The negative hold slack at the fast
 corner is expected before hold repair, which the flow runs after CTS.
 
 Router memory
