@@ -261,7 +261,6 @@ large engine).
    "``aly_mmse``", "small", "379,152", "47,798", "15,409", 14, 104, "+103.9", "``rd_mmse_chan_item`` to ``rd_mmse_chan_ready``", "7316cf3"
    "``aly_qr``", "small", "206,332", "29,618", "10,408", 53, 46, "+80.7", , "cd4c444"
    "``aly_kb_dispatch``", "small", "22,150", "3,814", "4,538", 2, 0, "+105.6", "``qr_disp_item`` to ``qr_disp_ready``", "7316cf3"
-   "``aly_kb_collect``", "small", "6,453", 978, "1,415", 0, 0, "+210.2", "``array_llr_ready`` to the readies", "7316cf3"
    "``aly_kb``", "small", "379,322", "55,047", "40,509", 26, 60, "+52.2", "``gate_open`` to ``disp_kb_ready``", "d1f54d0"
 
 The large ``aly_qr`` row is of the RTL of db9bba7. The large unit has not
@@ -411,9 +410,11 @@ RTL of ``aly_pm`` and ``aly_cfg`` is the same on all of them.
    "``aly_pm``", "small", "5,421", 661, "41.9%", 0, 0, "+91.2", "+26.5", "+207.0", "+7.4", 16, 3.0, "pass", "d8dd71c"
    "``aly_cfg``", "large", "19,721", "3,315", "49.1%", 0, 0, "+5.1", "+28.5", "+56.5", "+0.2", 65, 5.9, "pass", "eb34009"
    "``aly_cfg``", "small", "19,452", "3,290", "48.7%", 0, 0, "+3.5", "+26.9", "+56.1", "+0.1", 65, 5.3, "pass", "0d1b60a"
+   "``aly_kb_collect``", "small", "18,126", "2,454", "48.3%", 0, 0, "+119.3", "+39.5", "+314.4", "+5.0", 44, 4.95, "pass", "bf3308f"
 
-Each of the four passes. The large ``aly_cfg`` ran on glibc, the others on
-jemalloc (Router memory). The worst setup path of ``aly_pm`` is a
+Each of the five passes. The large ``aly_cfg`` ran on glibc, the others on
+jemalloc (Router memory). The collector's peak, 4.95 GB for 6,453
+synthesized cells, is above the 0.45 MB per cell of the larger units. The worst setup path of ``aly_pm`` is a
 ``unit_gate_open`` output, which carries a hold buffer so that it holds for
 70 ps after the unit's own edge. The worst setup path of
 ``aly_cfg`` runs from ``rst_n`` through the AND gate to ``s_axil_arready``,
@@ -485,7 +486,6 @@ gives one run. No unit was routed at reduced size.
    :header: "unit", "build", "cells", "synthesis slack (ps)", "router estimate (GB)", "reason"
 
    "``aly_kb_collect``", "large", "7,337", "+144.2", 3.3, "not run"
-   "``aly_kb_collect``", "small", "6,453", "+210.2", 2.9, "not run"
    "``aly_kb_dispatch``", "small", "22,150", "+105.6", 10.0, "router past the 7,000,000 kB of one run"
    "``aly_kb_dispatch``", "large", "24,589", "+125.6", 11.1, "router past the 7,000,000 kB of one run"
    "``aly_wr``", "large", "31,363", "+71.8", 14.1, "router past the 7,000,000 kB of one run"
