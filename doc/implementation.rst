@@ -250,7 +250,6 @@ large engine).
    "``aly_mmse``", "large", "1,215,867", "156,040", "39,130", 84, 322, "−316.7", "``cfg_all_job`` to ``mmse_idft_valid``", "03cb1a3"
    "``aly_qr``", "large", "1,095,805", "140,472", "40,799", 71, 276, "+49.8", "``busy``", "db9bba7"
    "``aly_kb_dispatch``", "large", "24,589", "4,181", "5,149", 2, 0, "+125.6", "``disp_coll_bypass_llr``", "7316cf3"
-   "``aly_kb_collect``", "large", "7,337", "1,069", "1,415", 0, 0, "+144.2", "``array_llr_ready`` to the readies", "7316cf3"
    "``aly_kb``", "large", "1,132,327", "163,843", "125,930", 66, 176, "+72.1", "``occupancy_q`` to ``busy``", "d1f54d0"
    "``aly_cfg``", "small", "12,479", "2,693", "3,210", 2, 0, "+74.9", "``rst_n`` to ``s_axil_arready``", "7316cf3"
    "``aly_pm``", "small", "5,010", 635, 458, 0, 1, "+87.2", "``unit_gate_open``", "7316cf3"
@@ -410,11 +409,13 @@ RTL of ``aly_pm`` and ``aly_cfg`` is the same on all of them.
    "``aly_pm``", "small", "5,421", 661, "41.9%", 0, 0, "+91.2", "+26.5", "+207.0", "+7.4", 16, 3.0, "pass", "d8dd71c"
    "``aly_cfg``", "large", "19,721", "3,315", "49.1%", 0, 0, "+5.1", "+28.5", "+56.5", "+0.2", 65, 5.9, "pass", "eb34009"
    "``aly_cfg``", "small", "19,452", "3,290", "48.7%", 0, 0, "+3.5", "+26.9", "+56.1", "+0.1", 65, 5.3, "pass", "0d1b60a"
+   "``aly_kb_collect``", "large", "21,364", "2,683", "49.2%", 0, 0, "+147.8", "+11.6", "+346.3", "+5.2", 51, 5.42, "pass", "bf3308f"
    "``aly_kb_collect``", "small", "18,126", "2,454", "48.3%", 0, 0, "+119.3", "+39.5", "+314.4", "+5.0", 44, 4.95, "pass", "bf3308f"
 
-Each of the five passes. The large ``aly_cfg`` ran on glibc, the others on
-jemalloc (Router memory). The collector's peak, 4.95 GB for 6,453
-synthesized cells, is above the 0.45 MB per cell of the larger units. The worst setup path of ``aly_pm`` is a
+Each of the six passes. The large ``aly_cfg`` ran on glibc, the others on
+jemalloc (Router memory). The collectors' peaks, 4.95 and 5.42 GB for
+about 6,500 and 7,300 synthesized cells, are above the 0.45 MB per cell of
+the larger units. The worst setup path of ``aly_pm`` is a
 ``unit_gate_open`` output, which carries a hold buffer so that it holds for
 70 ps after the unit's own edge. The worst setup path of
 ``aly_cfg`` runs from ``rst_n`` through the AND gate to ``s_axil_arready``,
@@ -485,7 +486,6 @@ gives one run. No unit was routed at reduced size.
 .. csv-table:: Units not routed, best figure from synthesis (slow corner, ideal clocks), router estimate at 0.45 MB per cell
    :header: "unit", "build", "cells", "synthesis slack (ps)", "router estimate (GB)", "reason"
 
-   "``aly_kb_collect``", "large", "7,337", "+144.2", 3.3, "not run"
    "``aly_kb_dispatch``", "small", "22,150", "+105.6", 10.0, "router past the 7,000,000 kB of one run"
    "``aly_kb_dispatch``", "large", "24,589", "+125.6", 11.1, "router past the 7,000,000 kB of one run"
    "``aly_wr``", "large", "31,363", "+71.8", 14.1, "router past the 7,000,000 kB of one run"

@@ -18,7 +18,7 @@ unless a row names another source.
    "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 29,765 cycles, DFT-spread 44,303 (7032aec)"
    "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM 3,762 cycles against 3,000 (7032aec)"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
-   "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than the 7 GB of one run and, from the small ``aly_llr`` up, more than a 24 GB machine. The large collector and the dispatchers were not routed for lack of time, and no unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds and the small ``aly_kb_collect`` pass at both corners"
+   "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than the 7 GB of one run and, from the small ``aly_llr`` up, more than a 24 GB machine. The dispatchers were not routed for lack of time, and no unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds and the K-best collector of both builds pass at both corners"
    "small ``aly_rd`` misses setup after placement", "The worst path runs from the read pointer of the RE output FIFO through its read mux to ``rd_re_item``. Registering the item after the FIFO, as ``aly_lin`` does, would remove it.", "−24.7 ps at the slow corner (bf3308f)"
    "large ``aly_mmse`` misses 333 MHz on one port path", "On 03cb1a3 the path from ``cfg_all_job`` to ``mmse_idft_valid`` misses by 316.7 ps, and every internal path meets with +597.0 ps. Since 907ff99 the route of each output rides in the output FIFO, which removes that path, but the unit has not been synthesized again (a run takes two hours).", "−316.7 ps (03cb1a3)"
    "reset check of the large ``aly_mmse`` not run", "The Icarus compile of its 1.2-million-cell netlist runs out of memory under 9 GB. It needs the 14 GB limit that ``scripts/netlist.sh`` sets by default.", "no verdict"
