@@ -1,16 +1,12 @@
 #!/usr/bin/env python3
 # Unit boundary timing
 
-import os
 import re
 import subprocess
 import sys
-from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
-TOPS = {"large": "aly_top", "small": "aly_top_small"}
-UNITS = ["aly_cfg", "aly_pm", "aly_rd", "aly_qr", "aly_mmse", "aly_idft", "aly_white", "aly_lin",
-         "aly_kb_dispatch", "aly_kb", "aly_kb_collect", "aly_llr", "aly_wr"]
+from flow_setup import ROOT, UNITS, setup
+
 
 GLUE_TCL = """
 foreach lib {%(libs)s} { read_liberty $lib }
@@ -122,21 +118,9 @@ def newest(folders, path):
 
 
 def main():
-    if len(sys.argv) < 4 or sys.argv[1] not in TOPS:
-        fail_exit("usage: boundary.py large|small <out> <synthesis work folder>...")
-    build = sys.argv[1]
-    out = Path(sys.argv[2]).resolve()
-    folders = [Path(folder).resolve() for folder in sys.argv[3:]]
-    top = TOPS[build]
-    out.mkdir(parents=True, exist_ok=True)
-    os.environ["TMPDIR"] = "/tmp"
-    flow = os.environ.get("FLOW_HOME") or fail_exit("set FLOW_HOME to the flow folder of OpenROAD-flow-scripts")
+    build, out, folders, top, libs = setup("boundary.py", fail_exit)
 
-    # find the slow-corner libraries, the glue netlist and the unit models
-    text = subprocess.run(["make", "-s", "-f", f"{flow}/Makefile", f"DESIGN_CONFIG={ROOT}/syn/config.mk",
-                           f"ALY_BUILD={build}", "print-WC_LIB_FILES"],
-                          capture_output=True, text=True, cwd="/tmp").stdout
-    match = re.search(r"^WC_LIB_FILES: (.*)$", text, re.M) or fail_exit("no slow-corner libraries from the flow")
+    # find the glue netlist and the unit models
     glue = newest(folders, f"results/asap7/{build}_{top}_glue/base/1_2_yosys.v")
     if glue is None:
         fail_exit(f"no glue netlist of {top}")
@@ -168,7 +152,7 @@ def main():
     report = out / "boundary.txt"
     report.unlink(missing_ok=True)
     script = out / "boundary.tcl"
-    script.write_text(GLUE_TCL % {"libs": " ".join(match.group(1).split() + [str(model) for model in models]),
+    script.write_text(GLUE_TCL % {"libs": " ".join(libs + [str(model) for model in models]),
                                   "netlist": netlist, "top": top, "sdc": ROOT / "syn" / "constraint.sdc",
                                   "report": report})
     log = out / "boundary.log"

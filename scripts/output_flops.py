@@ -1,16 +1,12 @@
 #!/usr/bin/env python3
 # Registered outputs of the top
 
-import os
 import re
 import subprocess
 import sys
-from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
-TOPS = {"large": "aly_top", "small": "aly_top_small"}
-UNITS = ["aly_cfg", "aly_pm", "aly_rd", "aly_qr", "aly_mmse", "aly_idft", "aly_white", "aly_lin",
-         "aly_kb_dispatch", "aly_kb", "aly_kb_collect", "aly_llr", "aly_wr"]
+from flow_setup import ROOT, UNITS, setup
+
 GLUE_FLOPS = ["$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe",
               "$dffsr", "$dffsre"]
 
@@ -64,22 +60,9 @@ def cone_script(module, ports, stops, out):
 
 
 def main():
-    if len(sys.argv) < 4 or sys.argv[1] not in TOPS:
-        fail_exit("usage: output_flops.py large|small <out> <synthesis work folder>...")
-    build = sys.argv[1]
-    out = Path(sys.argv[2]).resolve()
-    folders = [Path(folder).resolve() for folder in sys.argv[3:]]
-    top = TOPS[build]
-    out.mkdir(parents=True, exist_ok=True)
-    os.environ["TMPDIR"] = "/tmp"
-    flow = os.environ.get("FLOW_HOME") or fail_exit("set FLOW_HOME to the flow folder of OpenROAD-flow-scripts")
+    build, out, folders, top, libs = setup("output_flops.py", fail_exit)
 
-    # read the slow-corner libraries and the flop cells they hold
-    text = subprocess.run(["make", "-s", "-f", f"{flow}/Makefile", f"DESIGN_CONFIG={ROOT}/syn/config.mk",
-                           f"ALY_BUILD={build}", "print-WC_LIB_FILES"],
-                          capture_output=True, text=True, cwd="/tmp").stdout
-    match = re.search(r"^WC_LIB_FILES: (.*)$", text, re.M) or fail_exit("no slow-corner libraries from the flow")
-    libs = match.group(1).split()
+    # read the flop cells of the slow-corner libraries
     cells = subprocess.run(f"zcat -f {' '.join(libs)} | sed -n 's/^ *cell *( *\"\\?\\([A-Za-z0-9_]*\\).*/\\1/p'",
                            shell=True, capture_output=True, text=True).stdout.split()
     flops = sorted({cell for cell in cells if re.match(r"(DFF|ASYNC_DFF|SDF)", cell)})
