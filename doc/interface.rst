@@ -127,11 +127,17 @@ with any other strobe pattern changes nothing and is answered with SLVERR,
 whatever its address. Accesses to unmapped addresses are answered with
 SLVERR, and reads of them return zero. A fully strobed write to a read-only
 register is answered with OKAY and changes nothing. Bits not listed read as
-zero and ignore writes. BVALID rises on the second rising edge after a
-write's handshake, and RVALID on the second rising edge after a read's. A
-register write takes effect on the rising edge on which its BVALID rises.
-RDATA comes from a flop, so a read returns the register state of the cycle
-before its RVALID rises.
+zero and ignore writes.
+
+With BREADY and RREADY high, BVALID rises on the rising edge after the one
+on which a write's handshake completes (the later of AW and W), and RVALID
+on the rising edge after the one on which a read's AR handshake completes.
+A ring read takes one more edge, because the ring RAM has one cycle of
+latency. A ring access takes one more edge again when a descriptor copy
+uses its bank in that cycle, so a ring write takes 1 or 2 edges and a ring
+read 2 or 3. A register write takes effect on the rising edge on which its
+BVALID rises. RDATA comes from a flop, so a read returns the register state
+of the cycle before its RVALID rises.
 
 .. list-table::
    :header-rows: 1

@@ -81,19 +81,19 @@ synchronized reset ANDed with "holding register empty". The ready outputs
 therefore rise on the edge on which the reset synchronizer releases, and the
 first handshake completes on the third rising edge after ``rst_n`` rises,
 as ``interface.rst`` states. AW and W are accepted independently. A write
-executes once both are held and the B register is free or being emptied, and
-BVALID rises on the edge on which the write takes effect. A register read
-executes once the R register is free or being emptied, and RVALID rises on
-the edge after the read is accepted. A ring read takes one more cycle,
-because the RAM has one cycle of latency.
+executes once both are held and the B register is free or being emptied. A
+register read executes once the R register is free or being emptied. A ring
+read is issued to the RAM first and loads the R register in the next cycle.
+The response timing of every access is given in ``interface.rst``, Register
+map.
 
 .. csv-table::
-   :header: "access, with BREADY and RREADY held high", "edges from the request handshake to the edge that raises the response", "accesses at most"
+   :header: "access, with BREADY and RREADY held high", "accesses at most"
 
-   "register write", "1", "1 every 2 cycles"
-   "register read", "1", "1 every 2 cycles"
-   "ring write", "1, or 2 if the bank is busy with a descriptor copy", "1 every 2 cycles"
-   "ring read", "2, or 3 if the bank is busy with a descriptor copy", "1 every 3 cycles"
+   "register write", "1 every 2 cycles"
+   "register read", "1 every 2 cycles"
+   "ring write", "1 every 2 cycles"
+   "ring read", "1 every 3 cycles"
 
 Address bits [1:0] and both PROT inputs are ignored. A write to a mapped
 read-only register is answered with OKAY and changes nothing. A read of the
