@@ -104,11 +104,13 @@ the memory port. The interconnect must reset its side of both interfaces
 together with the block, so no transaction survives a reset on either port.
 While ``rst_n`` is low, and until the first rising edge of ``clk`` after the
 internal synchronizer releases, every VALID and READY output of both
-interfaces is low, ``irq_done`` and ``irq_error`` are low, and no transfer
-is accepted.
+interfaces except the s_axil READY outputs is low, ``irq_done`` and
+``irq_error`` are low, and no transfer is accepted.
 
 The synchronizer releases the internal reset on the second rising edge of
-``clk`` after ``rst_n`` rises. The first AXI4-Lite handshake can complete on
+``clk`` after ``rst_n`` rises, and the s_axil READY outputs rise on that
+edge. The first AXI4-Lite handshake can complete on the third rising edge
+after ``rst_n`` rises. ``m_axi_rready`` and ``m_axi_bready`` are high from
 the third rising edge after ``rst_n`` rises. A request presented earlier is
 held by the master until the ready output rises, as AXI requires.
 
@@ -751,11 +753,12 @@ Reads use ARID 0 and writes AWID 0. Every burst is INCR with 32-byte beats
 (AxSIZE 5), 1 to 16 beats, and never crosses a 4 KB boundary. AxLOCK,
 AxPROT and AxQOS are zero and AxCACHE is 0b0011. At most 16 read bursts and
 16 write bursts are outstanding. RREADY and BREADY are driven from flops
-and are high from the first rising edge after reset. A read burst is issued
-only when staging space for all its beats is reserved. A write burst is issued only when all its data is held. Its W
-beats are presented from the cycle after its AWVALID rises, without waiting
-for AWREADY, so a slave that waits for WVALID before raising AWREADY is
-served. Every address is a multiple of 32.
+and stay high from the edge given under Reset.
+A read burst is issued only when staging space for all its beats is
+reserved. A write burst is issued only when all its data is held. Its first
+W beat is presented no earlier than the cycle after its AWVALID rises,
+without waiting for AWREADY, so a slave that waits for WVALID before raising
+AWREADY is served. Every address is a multiple of 32.
 
 Within a job, each read stream follows symbol order: headers, channel
 blocks and RE records are each read symbol by symbol. A symbol's header is
