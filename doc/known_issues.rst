@@ -43,7 +43,7 @@ unless a row names another source.
    "``aly_mmse`` FIFOs in the large build", "The column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows, and their words already hold every lane, so packing cannot help.", "84 macros"
    "write-channel input paths", "``m_axi_wready`` and ``m_axi_awready`` feed ``aly_wr`` control logic directly, with no skid buffer.", 
    "``aly_idft`` sub-bank accesses", "A one-read one-write sub-bank can be read and written in one cycle at different rows. The checker asserts distinct rows and one access per port.", 
-   "``aly_white`` solver time", "The solver takes 495, 251 and 111 cycles per whitening symbol at 4, 3 and 2 layers. It never limits at air rate.", "unpaced symbols of at most 108, 60 and 48 subcarriers go at one per solve"
+   "``aly_white`` solver time", "The solver takes 495, 251 and 111 cycles per whitening symbol at 4, 3 and 2 layers. It never limits at air rate. At 2 layers the next symbol's whitened group reaches ``aly_qr`` only after the current symbol's last sample has passed the merges, then waits the 92-cycle group latency of ``aly_qr`` and 2M + 1 rotation cycles, so an unpaced symbol takes about 92 + 2M + 1 cycles.", "unpaced symbols of at most 108 and 60 subcarriers go at one per solve at 4 and 3 layers; at 2 layers 120, 142 and 189 cycles per symbol at 12, 24 and 48 subcarriers"
    "high-SNR saturation", "Normalized samples saturate at 256 noise standard deviations, so 4 × 8 256-QAM at K = 8 loses detection above about 36 dB per-layer SNR if NOISE_FLOOR is set too low. ``interface.rst`` gives the setting that caps the SNR at 30 dB.", "no loss with the cap, in the bit-true model"
    "linear gain saturation", "``gain_t`` saturates at 1 + SINR = 1,024, so linear and single-layer LLR magnitudes are capped above 30 dB post-equalization SINR. Signs are not affected.", "NR 1 × 3,240 on 8 antennas reaches it at about 21 dB per-antenna SNR"
    "rank-deficient channels in ``aly_mmse``", "With two nearly identical strong columns the bias and gain of those layers are limited by the reciprocal square root's error of about 2^−13. They stay bounded, and the K-best path is not affected.", 
