@@ -712,6 +712,16 @@ whose symbols overlap in time then still wait for each other at the reader:
 the records of a symbol that ends later cannot be credited before every
 record of the job queued ahead of it. ``known_issues.rst`` lists this limit.
 
+A ready DFT-spread symbol waits at the merges while a CP-OFDM symbol that
+was chosen before it passes. The wait lasts until the CP-OFDM symbol's last
+RE has been credited, read and passed ``aly_qr``, however late that is, so
+an earlier job's LLRs can wait for a later job's input. For example, a
+DFT-spread job of 10 PRB whose input is complete, followed by a paced
+CP-OFDM job of 20 PRB and one symbol that is credited for 120 of its 240
+records (both jobs 2 layers, K = 8), writes none of its LLRs until the
+other 120 records are credited. You must never hold back a later job's
+credit until an earlier job completes.
+
 An abort with two jobs interleaved acts on each of them as described under
 Abort. Each job completes ABORTED, or normally if all of its input had been
 passed on when the abort was taken, its LLR streams hold a prefix of a
