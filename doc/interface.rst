@@ -902,30 +902,34 @@ counted).
 Sustained load
 --------------
 
-The block serves the loads below without falling behind air rate. Each
-unit has its own rate: ``aly_qr`` takes one channel group every
-max(2G + 1, 6) cycles (3.0 cycles per RE at G = 2, 2.08 at G = 12),
+The table below gives, for each load, whether the block keeps up with air
+rate and the reason. Each unit has its own rate: ``aly_qr`` takes one
+channel group every max(2G + 1, 6) cycles (3.0 cycles per RE at G = 2, 2.08 at G = 12),
 ``aly_mmse`` one RE item every two cycles in either mode, a K-best engine
 one vector every K/2 cycles, and the read port gives 0.9 beats per cycle
 at 10% wait states. A CP-OFDM carrier of 273 PRB at G = 2 needs 0.826
 beats per cycle, so the memory must hold its wait states below about 17%.
 
 .. csv-table::
-   :header: "traffic", "served", "reason", "worst symbol latency (``make test``)"
+   :header: "traffic", "served", "reason"
 
-   "CP-OFDM alone, up to 273 PRB, 4 layers, 256-QAM, K = 8 on one engine, 20% wait states", "yes, a full slot in under 166,500 cycles", , "158,316 to 158,344 cycles per slot (``perf_target1_k8``)"
-   "CP-OFDM alone at air rate, both engines, K = 8, 10% wait states", "yes", , "364 cycles at G = 2, 337 at G = 12 (``perf_target2``)"
-   "DFT-spread alone at air rate, LTE-A 4 × 1,200 or NR 1 × 3,240", "yes", , "8,918 and 9,159 cycles (``perf_target2_dfts``, ``dfts_perf_target2``)"
-   "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except after NR 1 × 3,240 at G = 2", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first", "CP-OFDM 2,021 (LTE-A, G = 2), 3,019 (NR, G = 2) (``dfts_mixed_traffic`` seeds 4 to 7)"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 2", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port", "CP-OFDM 10,144 cycles (seed 0)"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "no", "reads in job order", "CP-OFDM 3,490 cycles (seed 1)"
-   "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and at G = 2 also 110% of ``aly_qr`` and 1.12 beats per cycle of the read port", "CP-OFDM 42,030 (G = 2) and 32,889 (G = 12) cycles (seeds 2 and 3)"
+   "CP-OFDM alone, up to 273 PRB, 4 layers, 256-QAM, K = 8 on one engine, 20% wait states", "yes, a full slot in under 166,500 cycles", "the engine takes 4 cycles per RE, 157,248 cycles for 12 symbols of 273 PRB"
+   "CP-OFDM alone at air rate, both engines, K = 8, 10% wait states", "yes", "at G = 2 ``aly_qr`` needs 9,828 of the 11,893 cycles of a symbol and the read port 0.826 of its 0.9 beats per cycle"
+   "DFT-spread alone at air rate, LTE-A 4 × 1,200 or NR 1 × 3,240", "yes", "an ``aly_idft`` bank is free again within two symbol periods (``units/aly_idft.rst``)"
+   "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except after NR 1 × 3,240 at G = 2", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first"
+   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 2", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port"
+   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "no", "reads in job order"
+   "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and at G = 2 also 110% of ``aly_qr`` and 1.12 beats per cycle of the read port"
+
+The measured latencies are given in ``README.rst``, Measured results.
 
 When two carriers are on air together, a symbol that ends later cannot be
 credited before every record of the job queued ahead of it (see Input
-pacing), and a ready DFT-spread symbol can also wait for one whole CP-OFDM
-symbol at the merges, up to 11,893 cycles at 30 kHz. ``known_issues.rst``
-lists these limits.
+pacing). A ready DFT-spread symbol also waits at the merges for a CP-OFDM
+symbol that was chosen before it, until that symbol's last RE has passed
+``aly_qr`` (see Jobs in flight together). At air rate this is up to one
+CP-OFDM symbol time, 11,893 cycles at 30 kHz. ``known_issues.rst`` lists
+these limits.
 
 Performance
 -----------
