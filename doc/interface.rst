@@ -434,7 +434,10 @@ Memory formats
 --------------
 
 All multi-byte values are little-endian. Sample values are two's
-complement. Every block starts on a 32-byte boundary.
+complement. Every block starts on a 32-byte boundary. Addresses are
+computed modulo 2^32, so RE_BASE + s · RE_STRIDE, CH_BASE + s · CH_STRIDE,
+COMP_BASE + 32 · (n mod 64) and every address inside a block or an LLR
+stream wrap from 0xFFFF_FFE0 to 0.
 
 Symbol header and RE block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -509,7 +512,9 @@ Completion records
 
 Each job taken from the ring writes exactly one 32-byte record, in job
 order, at COMP_BASE + 32 · (n mod 64), where n is the number of records
-written since reset, which is also the job's sequence number.
+written since reset, which is also the job's sequence number. COMP_BASE is
+read when the record's write is issued, so a COMP_BASE write while jobs are
+in flight moves every record issued after the write takes effect.
 
 .. list-table::
    :header-rows: 1
