@@ -601,7 +601,10 @@ NOISE_FLOOR holds a noise variance of mantissa · 2^exponent, in the power
 units of the symbol headers. For every symbol the block uses the larger of
 the header's noise variance and the floor, so a zero or tiny variance in a
 header is replaced by the floor (``numerics.rst``, Input normalization,
-gives the exact rule).
+gives the exact rule). The comparison is made once per symbol, when the
+symbol's header is processed. A NOISE_FLOOR write applies to the symbols
+whose headers are processed after the write takes effect, and every symbol
+uses one floor value throughout.
 
 Samples are scaled by 1/σ into an 18-bit format with 9 fraction bits, so a
 normalized sample saturates at 256 times the noise standard deviation. At
@@ -824,15 +827,16 @@ every layer count and modulation. The load is the sum of two terms:
 * for every job held in a context without PACED, whose descriptor passed
   validation and which is detected by K-best (LINEAR clear and two or more
   layers), 12 · PRB · SYMBOLS · K/2 when the job starts, less K/2 for each
-  of its REs passed to an engine, and nothing once its record is written;
+  of its REs passed to an engine, and nothing from the edge on which
+  COMP_WR advances past its record (the record is acknowledged);
 * 4 · INPUT_CREDIT, that is, every credited RE at the cost of a K = 8
   vector. Credit is not tied to a job, so paced jobs count through it
   whether they use K-best or not, and credit counts even while no paced job
   is queued.
 
 Descriptors still in the ring do not count, because their fields are read
-only when their job starts. An aborted job stops counting when its record
-is written.
+only when their job starts. An aborted job stops counting on the edge on
+which COMP_WR advances past its record.
 
 LOAD_HIGH is updated on every cycle, in every mode, from the load of the
 cycle before:
