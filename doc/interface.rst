@@ -104,11 +104,13 @@ the memory port. The interconnect must reset its side of both interfaces
 together with the block, so no transaction survives a reset on either port.
 While ``rst_n`` is low, and until the first rising edge of ``clk`` after the
 internal synchronizer releases, every VALID and READY output of both
-interfaces is low, ``irq_done`` and ``irq_error`` are low, and no transfer
-is accepted.
+interfaces except the s_axil READY outputs is low, ``irq_done`` and
+``irq_error`` are low, and no transfer is accepted.
 
 The synchronizer releases the internal reset on the second rising edge of
-``clk`` after ``rst_n`` rises. The first AXI4-Lite handshake can complete on
+``clk`` after ``rst_n`` rises, and the s_axil READY outputs rise on that
+edge. The first AXI4-Lite handshake can complete on the third rising edge
+after ``rst_n`` rises. ``m_axi_rready`` and ``m_axi_bready`` are high from
 the third rising edge after ``rst_n`` rises. A request presented earlier is
 held by the master until the ready output rises, as AXI requires.
 
@@ -127,11 +129,17 @@ with any other strobe pattern changes nothing and is answered with SLVERR,
 whatever its address. Accesses to unmapped addresses are answered with
 SLVERR, and reads of them return zero. A fully strobed write to a read-only
 register is answered with OKAY and changes nothing. Bits not listed read as
-zero and ignore writes. BVALID rises on the second rising edge after a
-write's handshake, and RVALID on the second rising edge after a read's. A
-register write takes effect on the rising edge on which its BVALID rises.
-RDATA comes from a flop, so a read returns the register state of the cycle
-before its RVALID rises.
+zero and ignore writes.
+
+With BREADY and RREADY high, BVALID rises on the rising edge after the one
+on which a write's handshake completes (the later of AW and W), and RVALID
+on the rising edge after the one on which a read's AR handshake completes.
+A ring read takes one more edge, because the ring RAM has one cycle of
+latency. A ring access takes one more edge again when a descriptor copy
+uses its bank in that cycle, so a ring write takes 1 or 2 edges and a ring
+read 2 or 3. A register write takes effect on the rising edge on which its
+BVALID rises. RDATA comes from a flop, so a read returns the register state
+of the cycle before its RVALID rises.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +434,10 @@ Memory formats
 --------------
 
 All multi-byte values are little-endian. Sample values are two's
-complement. Every block starts on a 32-byte boundary.
+complement. Every block starts on a 32-byte boundary. Addresses are
+computed modulo 2^32, so RE_BASE + s · RE_STRIDE, CH_BASE + s · CH_STRIDE,
+COMP_BASE + 32 · (n mod 64) and every address inside a block or an LLR
+stream wrap from 0xFFFF_FFE0 to 0.
 
 Symbol header and RE block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,7 +512,9 @@ Completion records
 
 Each job taken from the ring writes exactly one 32-byte record, in job
 order, at COMP_BASE + 32 · (n mod 64), where n is the number of records
-written since reset, which is also the job's sequence number.
+written since reset, which is also the job's sequence number. COMP_BASE is
+read when the record's write is issued, so a COMP_BASE write while jobs are
+in flight moves every record issued after the write takes effect.
 
 .. list-table::
    :header-rows: 1
@@ -588,7 +601,10 @@ NOISE_FLOOR holds a noise variance of mantissa · 2^exponent, in the power
 units of the symbol headers. For every symbol the block uses the larger of
 the header's noise variance and the floor, so a zero or tiny variance in a
 header is replaced by the floor (``numerics.rst``, Input normalization,
-gives the exact rule).
+gives the exact rule). The comparison is made once per symbol, when the
+symbol's header is processed. A NOISE_FLOOR write applies to the symbols
+whose headers are processed after the write takes effect, and every symbol
+uses one floor value throughout.
 
 Samples are scaled by 1/σ into an 18-bit format with 9 fraction bits, so a
 normalized sample saturates at 256 times the noise standard deviation. At
@@ -704,6 +720,16 @@ whose symbols overlap in time then still wait for each other at the reader:
 the records of a symbol that ends later cannot be credited before every
 record of the job queued ahead of it. ``known_issues.rst`` lists this limit.
 
+A ready DFT-spread symbol waits at the merges while a CP-OFDM symbol that
+was chosen before it passes. The wait lasts until the CP-OFDM symbol's last
+RE has been credited, read and passed ``aly_qr``, however late that is, so
+an earlier job's LLRs can wait for a later job's input. For example, a
+DFT-spread job of 10 PRB whose input is complete, followed by a paced
+CP-OFDM job of 20 PRB and one symbol that is credited for 120 of its 240
+records (both jobs 2 layers, K = 8), writes none of its LLRs until the
+other 120 records are credited. You must never hold back a later job's
+credit until an earlier job completes.
+
 An abort with two jobs interleaved acts on each of them as described under
 Abort. Each job completes ABORTED, or normally if all of its input had been
 passed on when the abort was taken, its LLR streams hold a prefix of a
@@ -745,11 +771,12 @@ Reads use ARID 0 and writes AWID 0. Every burst is INCR with 32-byte beats
 (AxSIZE 5), 1 to 16 beats, and never crosses a 4 KB boundary. AxLOCK,
 AxPROT and AxQOS are zero and AxCACHE is 0b0011. At most 16 read bursts and
 16 write bursts are outstanding. RREADY and BREADY are driven from flops
-and are high from the first rising edge after reset. A read burst is issued
-only when staging space for all its beats is reserved. A write burst is issued only when all its data is held. Its W
-beats are presented from the cycle after its AWVALID rises, without waiting
-for AWREADY, so a slave that waits for WVALID before raising AWREADY is
-served. Every address is a multiple of 32.
+and stay high from the edge given under Reset.
+A read burst is issued only when staging space for all its beats is
+reserved. A write burst is issued only when all its data is held. Its first
+W beat is presented no earlier than the cycle after its AWVALID rises,
+without waiting for AWREADY, so a slave that waits for WVALID before raising
+AWREADY is served. Every address is a multiple of 32.
 
 Within a job, each read stream follows symbol order: headers, channel
 blocks and RE records are each read symbol by symbol. A symbol's header is
@@ -800,15 +827,16 @@ every layer count and modulation. The load is the sum of two terms:
 * for every job held in a context without PACED, whose descriptor passed
   validation and which is detected by K-best (LINEAR clear and two or more
   layers), 12 · PRB · SYMBOLS · K/2 when the job starts, less K/2 for each
-  of its REs passed to an engine, and nothing once its record is written;
+  of its REs passed to an engine, and nothing from the edge on which
+  COMP_WR advances past its record (the record is acknowledged);
 * 4 · INPUT_CREDIT, that is, every credited RE at the cost of a K = 8
   vector. Credit is not tied to a job, so paced jobs count through it
   whether they use K-best or not, and credit counts even while no paced job
   is queued.
 
 Descriptors still in the ring do not count, because their fields are read
-only when their job starts. An aborted job stops counting when its record
-is written.
+only when their job starts. An aborted job stops counting on the edge on
+which COMP_WR advances past its record.
 
 LOAD_HIGH is updated on every cycle, in every mode, from the load of the
 cycle before:
@@ -883,30 +911,34 @@ counted).
 Sustained load
 --------------
 
-The block serves the loads below without falling behind air rate. Each
-unit has its own rate: ``aly_qr`` takes one channel group every
-max(2G + 1, 6) cycles (3.0 cycles per RE at G = 2, 2.08 at G = 12),
+The table below gives, for each load, whether the block keeps up with air
+rate and the reason. Each unit has its own rate: ``aly_qr`` takes one
+channel group every max(2G + 1, 6) cycles (3.0 cycles per RE at G = 2, 2.08 at G = 12),
 ``aly_mmse`` one RE item every two cycles in either mode, a K-best engine
 one vector every K/2 cycles, and the read port gives 0.9 beats per cycle
 at 10% wait states. A CP-OFDM carrier of 273 PRB at G = 2 needs 0.826
 beats per cycle, so the memory must hold its wait states below about 17%.
 
 .. csv-table::
-   :header: "traffic", "served", "reason", "worst symbol latency (``make test``)"
+   :header: "traffic", "served", "reason"
 
-   "CP-OFDM alone, up to 273 PRB, 4 layers, 256-QAM, K = 8 on one engine, 20% wait states", "yes, a full slot in under 166,500 cycles", , "158,316 to 158,344 cycles per slot (``perf_target1_k8``)"
-   "CP-OFDM alone at air rate, both engines, K = 8, 10% wait states", "yes", , "364 cycles at G = 2, 337 at G = 12 (``perf_target2``)"
-   "DFT-spread alone at air rate, LTE-A 4 × 1,200 or NR 1 × 3,240", "yes", , "8,918 and 9,159 cycles (``perf_target2_dfts``, ``dfts_perf_target2``)"
-   "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except after NR 1 × 3,240 at G = 2", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first", "CP-OFDM 2,021 (LTE-A, G = 2), 3,019 (NR, G = 2) (``dfts_mixed_traffic`` seeds 4 to 7)"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 2", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port", "CP-OFDM 10,144 cycles (seed 0)"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "no", "reads in job order", "CP-OFDM 3,490 cycles (seed 1)"
-   "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and at G = 2 also 110% of ``aly_qr`` and 1.12 beats per cycle of the read port", "CP-OFDM 42,030 (G = 2) and 32,889 (G = 12) cycles (seeds 2 and 3)"
+   "CP-OFDM alone, up to 273 PRB, 4 layers, 256-QAM, K = 8 on one engine, 20% wait states", "yes, a full slot in under 166,500 cycles", "the engine takes 4 cycles per RE, 157,248 cycles for 12 symbols of 273 PRB"
+   "CP-OFDM alone at air rate, both engines, K = 8, 10% wait states", "yes", "at G = 2 ``aly_qr`` needs 9,828 of the 11,893 cycles of a symbol and the read port 0.826 of its 0.9 beats per cycle"
+   "DFT-spread alone at air rate, LTE-A 4 × 1,200 or NR 1 × 3,240", "yes", "an ``aly_idft`` bank is free again within two symbol periods (``units/aly_idft.rst``)"
+   "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except after NR 1 × 3,240 at G = 2", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first"
+   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 2", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port"
+   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "no", "reads in job order"
+   "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and at G = 2 also 110% of ``aly_qr`` and 1.12 beats per cycle of the read port"
+
+The measured latencies are given in ``README.rst``, Measured results.
 
 When two carriers are on air together, a symbol that ends later cannot be
 credited before every record of the job queued ahead of it (see Input
-pacing), and a ready DFT-spread symbol can also wait for one whole CP-OFDM
-symbol at the merges, up to 11,893 cycles at 30 kHz. ``known_issues.rst``
-lists these limits.
+pacing). A ready DFT-spread symbol also waits at the merges for a CP-OFDM
+symbol that was chosen before it, until that symbol's last RE has passed
+``aly_qr`` (see Jobs in flight together). At air rate this is up to one
+CP-OFDM symbol time, 11,893 cycles at 30 kHz. ``known_issues.rst`` lists
+these limits.
 
 Performance
 -----------
