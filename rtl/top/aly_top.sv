@@ -435,6 +435,7 @@ module aly_top
     logic rd_job_dfts;
     logic mmse_release;
     logic [NUM_CTX-1:0] ctx_whiten;
+    symbol_t [NUM_CTX-1:0] ctx_last_symbol;
     logic mix_entry_valid;
     logic mix_entry_ready;
     mix_entry_t mix_entry;
@@ -462,6 +463,11 @@ module aly_top
     for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx_whiten
       assign ctx_whiten[ctx] = ctx_dfts[ctx] && !cfg_all_job[ctx].det_linear &&
           cfg_all_job[ctx].layers > layer_count_t'(1);
+    end
+
+    // last symbol of each job, for the marker that follows it
+    for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx_last_symbol
+      assign ctx_last_symbol[ctx] = cfg_all_job[ctx].num_symbols - 1'b1;
     end
 
     // inverse DFT
@@ -511,28 +517,29 @@ module aly_top
     aly_mix_lead #(
         .WIDTH($bits(re_item_t))
     ) u_qr_re_merge (
-        .clk          (clk),
-        .rst_n        (rst_n_sync),
-        .job_valid    (rd_job_take),
-        .job_ctx      (cfg_rd_start_ctx),
-        .job_b        (rd_job_dfts),
-        .release_valid(mmse_release),
-        .release_ctx  (mmse_idft_item.hdr.ctx),
-        .in_a_valid   (rd_qr_re_valid),
-        .in_a_ready   (rd_qr_re_ready),
-        .in_a_data    (rd_qr_re_item),
-        .in_a_hdr     (rd_qr_re_item.hdr),
-        .in_b_valid   (white_qr_re_valid),
-        .in_b_ready   (white_qr_re_ready),
-        .in_b_data    (white_qr_re_item),
-        .in_b_hdr     (white_qr_re_item.hdr),
-        .out_valid    (merge_qr_re_valid),
-        .out_ready    (merge_qr_re_ready),
-        .out_data     (merge_qr_re_item),
-        .entry_valid  (mix_entry_valid),
-        .entry_ready  (mix_entry_ready),
-        .entry        (mix_entry),
-        .follow_idle  (chan_follow_idle)
+        .clk            (clk),
+        .rst_n          (rst_n_sync),
+        .job_valid      (rd_job_take),
+        .job_ctx        (cfg_rd_start_ctx),
+        .job_b          (rd_job_dfts),
+        .job_last_symbol(ctx_last_symbol),
+        .release_valid  (mmse_release),
+        .release_ctx    (mmse_idft_item.hdr.ctx),
+        .in_a_valid     (rd_qr_re_valid),
+        .in_a_ready     (rd_qr_re_ready),
+        .in_a_data      (rd_qr_re_item),
+        .in_a_hdr       (rd_qr_re_item.hdr),
+        .in_b_valid     (white_qr_re_valid),
+        .in_b_ready     (white_qr_re_ready),
+        .in_b_data      (white_qr_re_item),
+        .in_b_hdr       (white_qr_re_item.hdr),
+        .out_valid      (merge_qr_re_valid),
+        .out_ready      (merge_qr_re_ready),
+        .out_data       (merge_qr_re_item),
+        .entry_valid    (mix_entry_valid),
+        .entry_ready    (mix_entry_ready),
+        .entry          (mix_entry),
+        .follow_idle    (chan_follow_idle)
     );
 
     assign mix_entry_ready = chan_entry_ready && lin_entry_ready;
