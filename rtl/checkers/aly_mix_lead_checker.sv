@@ -10,6 +10,7 @@ module aly_mix_lead_checker
     input logic                                  job_valid,
     input ctx_t                                  job_ctx,
     input logic                                  job_b,
+    input symbol_t    [NUM_CTX-1:0]              job_last_symbol,
     input logic                                  release_valid,
     input ctx_t                                  release_ctx,
     input logic                                  in_a_valid,
@@ -19,11 +20,13 @@ module aly_mix_lead_checker
     input logic                                  in_b_valid,
     input logic                                  in_b_ready,
     input logic       [  WIDTH-1:0]              in_b_data,
+    input item_hdr_t                             in_b_hdr,
     input logic                                  out_valid,
     input logic                                  out_ready,
     input logic       [  WIDTH-1:0]              out_data,
     input logic                                  entry_valid,
     input logic                                  entry_ready,
+    input mix_entry_t                            entry,
     input logic                                  follow_idle,
     input logic                                  decide,
     input logic                                  pick_b,
@@ -41,6 +44,7 @@ module aly_mix_lead_checker
   logic b_waiting;
   logic [1:0] a_starts_q;
   logic [1:0] b_starts_q;
+  logic own_marker;
 
   assign a_clear = blocker_q[in_a_hdr.ctx] == '0;
   assign switch_free = clean_q && follow_idle;
@@ -48,7 +52,11 @@ module aly_mix_lead_checker
   assign b_waiting = in_b_valid && !(active_q && segment_q.source_b);
 
   // count the other source's segments started while a head waits, leaving
-  // out the starts that an aborted job forces onto one source
+  // out the starts that an aborted job forces onto one source and a job's
+  // marker right behind its own symbol
+  assign own_marker = entry.marker && !segment_q.marker && entry.ctx == segment_q.ctx &&
+      pick_b == segment_q.source_b;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_starts_q <= '0;
@@ -56,12 +64,12 @@ module aly_mix_lead_checker
     end else begin
       if (!b_waiting || (decide && pick_b)) begin
         a_starts_q <= '0;
-      end else if (decide && switch_free && a_starts_q != '1) begin
+      end else if (decide && switch_free && !own_marker && a_starts_q != '1) begin
         a_starts_q <= a_starts_q + 1'b1;
       end
       if (!a_waiting || (decide && !pick_b)) begin
         b_starts_q <= '0;
-      end else if (decide && switch_free && b_starts_q != '1) begin
+      end else if (decide && switch_free && !own_marker && b_starts_q != '1) begin
         b_starts_q <= b_starts_q + 1'b1;
       end
     end
@@ -130,6 +138,81 @@ module aly_mix_lead_checker
   a_job_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !pending_q[job_ctx])
   else $error("aly_mix_lead: job started in a context whose source b marker is still due");
+
+  // Note the marker that must be decided next, from the items taken: the
+  // job's last symbol ended, or a symbol segment met a marker and was cut.
+  logic fire_a;
+  logic fire_b;
+  item_hdr_t fired;
+  item_hdr_t segment_head;
+  logic segment_head_valid;
+  logic last_symbol_end;
+  logic cut;
+  logic expect_q;
+  logic expect_b_q;
+  ctx_t expect_ctx_q;
+  logic expect_head;
+  longint unsigned wait_q;
+  longint unsigned wait_max_q;
+  longint unsigned due_count_q;
+
+  assign fire_a = in_a_valid && in_a_ready;
+  assign fire_b = in_b_valid && in_b_ready;
+  assign fired = fire_b ? in_b_hdr : in_a_hdr;
+  assign segment_head = segment_q.source_b ? in_b_hdr : in_a_hdr;
+  assign segment_head_valid = segment_q.source_b ? in_b_valid : in_a_valid;
+  assign last_symbol_end = (fire_a || fire_b) && !fired.marker && fired.symbol_last &&
+      fired.symbol == job_last_symbol[fired.ctx];
+  assign cut = active_q && !segment_q.marker && segment_head_valid && segment_head.marker;
+  assign expect_head = expect_b_q ? in_b_valid && in_b_hdr.marker && in_b_hdr.ctx == expect_ctx_q
+                                  : in_a_valid && in_a_hdr.marker && in_a_hdr.ctx == expect_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q <= 1'b0;
+      expect_b_q <= 1'b0;
+      expect_ctx_q <= '0;
+      wait_q <= 0;
+      wait_max_q <= 0;
+      due_count_q <= 0;
+    end else begin
+      if (last_symbol_end || cut) begin
+        expect_q <= 1'b1;
+        expect_b_q <= segment_q.source_b;
+        expect_ctx_q <= segment_q.ctx;
+        wait_q <= 0;
+        due_count_q <= due_count_q + 1;
+      end else if (decide) begin
+        expect_q <= 1'b0;
+      end else if (expect_q && !expect_head) begin
+        wait_q <= wait_q + 1;
+      end
+      if (expect_q && expect_head && wait_q > wait_max_q) begin
+        wait_max_q <= wait_q;
+      end
+    end
+  end
+
+  // the job's own marker is the next decision
+  a_marker_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && expect_q |-> entry.marker && entry.ctx == expect_ctx_q &&
+      pick_b == expect_b_q)
+  else $error("aly_mix_lead: a job's last symbol or cut symbol was not followed by its marker");
+
+  // and it is decided on the cycle it reaches the head, room permitting
+  a_marker_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_q && !active_q && expect_head && entry_ready |-> decide)
+  else $error("aly_mix_lead: a due marker at the head of its source was not decided");
+
+  final begin
+    if (due_count_q != 0) begin
+      $display(
+          "aly_mix_lead_checker: %0d markers due, longest wait for one to reach the head %0d cycles",
+          due_count_q, wait_max_q);
+    end
+  end
 
   a_entry_room :
   assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> entry_ready)
