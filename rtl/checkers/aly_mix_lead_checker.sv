@@ -144,7 +144,7 @@ module aly_mix_lead_checker
   logic fire_a;
   logic fire_b;
   item_hdr_t fired;
-  item_hdr_t segment_head;
+  logic segment_head_marker;
   logic segment_head_valid;
   logic last_symbol_end;
   logic cut;
@@ -159,11 +159,11 @@ module aly_mix_lead_checker
   assign fire_a = in_a_valid && in_a_ready;
   assign fire_b = in_b_valid && in_b_ready;
   assign fired = fire_b ? in_b_hdr : in_a_hdr;
-  assign segment_head = segment_q.source_b ? in_b_hdr : in_a_hdr;
+  assign segment_head_marker = segment_q.source_b ? in_b_hdr.marker : in_a_hdr.marker;
   assign segment_head_valid = segment_q.source_b ? in_b_valid : in_a_valid;
   assign last_symbol_end = (fire_a || fire_b) && !fired.marker && fired.symbol_last &&
       fired.symbol == job_last_symbol[fired.ctx];
-  assign cut = active_q && !segment_q.marker && segment_head_valid && segment_head.marker;
+  assign cut = active_q && !segment_q.marker && segment_head_valid && segment_head_marker;
   assign expect_head = expect_b_q ? in_b_valid && in_b_hdr.marker && in_b_hdr.ctx == expect_ctx_q
                                   : in_a_valid && in_a_hdr.marker && in_a_hdr.ctx == expect_ctx_q;
 

@@ -28,4 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*aly_kb_tree_order_pkg.sv" -match "*cand*"
 // and entries they are given.
 lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead_checker.sv" -match "*in_a_hdr*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead_checker.sv" -match "*segment_q*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead_checker.sv" -match "*entry*"
+lint_off -rule UNUSEDSIGNAL -file "*aly_mix_lead_checker.sv" -match "*fired*"
 lint_off -rule UNUSEDSIGNAL -file "*aly_mix_follow_checker.sv" -match "*item*"
