@@ -231,6 +231,12 @@ segment's items pass from the next cycle. The rules are:
 #. A CP-OFDM head can be chosen only when its job is clear: every
    DFT-spread job started before it has sent its eq marker from
    ``aly_mmse`` to ``aly_idft``.
+#. After the last symbol of a job (symbol number NUM_SYMBOLS − 1) or a
+   symbol segment that was cut, the next segment is that job's marker from
+   the same source. The leader decides nothing else until the marker is at
+   the head, and decides it on that cycle. The marker is also taken first
+   whenever it is already at the head of the source behind its job's
+   symbol.
 #. When both heads can be chosen, the leader takes the source that did not
    supply the previous segment.
 #. The leader takes the other source than that of the previous segment
@@ -258,6 +264,35 @@ leaves. The checker asserts the rule against its own record of start
 order. At air rate a CP-OFDM job that starts right after a
 DFT-spread job is clear once the DFT-spread job's last RE has been
 equalized, which is the latency of ``aly_mmse``.
+
+Rule 3 keeps an older job's completion independent of a later job's input.
+Under rule 4 alone, the marker of a DFT-spread job whose last symbol has
+just passed would wait for a whole CP-OFDM symbol of a later job, which
+lasts until that symbol's last RE has arrived, and the record, COMP_WR and
+DONE would wait with it. The leader reads NUM_SYMBOLS of the job's context
+to know which symbol is the last. A CP-OFDM job's marker never meets a
+later DFT-spread job's symbol, because the RE fork passes the later job's
+REs to ``aly_mmse`` only after the leader has taken the marker. It can
+meet the symbol of an older DFT-spread job, and rule 3 then takes the
+marker first.
+
+The marker can still be on its way when the last symbol ends, and the
+leader waits for it rather than handing the turn to the other source.
+This wait needs no further decision, only the entries that the followers
+already hold. On the CP-OFDM side the RE fork presents the marker once
+``aly_mmse`` has taken the job's last RE, and ``aly_rd`` has issued it once
+every RE read of the job has returned. On the DFT-spread side ``aly_white``
+sends the marker once ``aly_idft`` has drained the symbol and both output
+FIFOs of ``aly_white`` have room. The wait is therefore bounded by the
+drain of the symbol that has just been decided. The checker of
+``aly_mix_lead`` reports the longest wait at the end of a run, which is
+one cycle in the large-build top-level tests.
+
+An aborted job whose stream stops at a symbol end (a DFT-spread job always
+does, because ``aly_idft`` passes whole symbols only) is not covered by the
+wait, because the leader cannot tell that no further symbol follows. Its
+marker is taken first if it is already at the head, and otherwise it can
+wait for one segment of the other source, which the abort also cuts short.
 
 A follower needs no later decision to finish the entries it holds, so a full
 entry FIFO only holds the leader back. Four entries cover the normal lag of
@@ -296,9 +331,9 @@ re segment can end at its job's marker without ``symbol_last``. ``aly_qr``
 drops an RE whose group was cut only when it finds the job's channel marker
 at the head of its result queue. The chan follower therefore passes a job's
 channel marker inside a symbol segment when the job's channel items stop
-there, and notes this per context. Rule 4 then keeps the leader on the same
+there, and notes this per context. Rule 5 then keeps the leader on the same
 source until the job's RE marker has passed, and until then that source can
-only offer items of the same job. Rule 4 also keeps it there after a
+only offer items of the same job. Rules 3 and 5 also keep it there after a
 segment that ended without ``symbol_last``. On the DFT-spread side an abort
 leaves the channel groups of symbols that ``aly_idft`` dropped in the
 channel FIFO of ``aly_white``. The chan follower passes them only with the
@@ -318,12 +353,16 @@ Wait bounds
    * - head offered to the leader
      - bound
    * - DFT-spread
-     - at most one CP-OFDM segment starts before its segment
+     - at most one CP-OFDM symbol segment starts before its segment, together with its job's marker when that symbol is the job's last
    * - CP-OFDM, job clear
-     - at most one DFT-spread segment starts before its segment
+     - at most one DFT-spread symbol segment starts before its segment, together with its job's marker when that symbol is the job's last
+   * - marker after its job's last symbol or a cut symbol
+     - decided on the cycle it reaches the head of its source, when both entry FIFOs have room
 
-Rule 4 can add the segments of one aborted job to either bound. The checker
-of ``aly_mix_lead`` asserts both bounds outside that case. A segment is
+Rule 5 can add the segments of one aborted job to the first two bounds. The
+checker of ``aly_mix_lead`` asserts those two bounds outside that case, and
+the third in every case, together with the rule that the marker is the
+next decision. A segment is
 never interrupted, and at air rate a CP-OFDM segment lasts until its last
 RE has arrived and passed ``aly_qr``. A ready DFT-spread symbol therefore
 waits for at most one CP-OFDM symbol, which is up to the air time of that
@@ -401,27 +440,26 @@ RE to the write response of its last LLR.
    * - 4
      - LTE-A 4 × 1,200
      - 2
-     - 2,021
-     - 14,735
+     - 2,030
+     - 14,827
    * - 5
      - LTE-A 4 × 1,200
      - 12
-     - 369
-     - 14,743
+     - 356
+     - 14,814
    * - 6
      - NR 1 × 3,240
      - 2
-     - 3,019
-     - 15,486
+     - 3,598
+     - 16,300
    * - 7
      - NR 1 × 3,240
      - 12
-     - 1,060
-     - 15,498
+     - 513
+     - 16,305
 
-All figures are cycles, from the ``.ci/run`` of commit d906dc0. Seed 6
-misses the 3,000-cycle bound by 19 cycles, and it is a listed known
-failure. The worst CP-OFDM symbol is the one that the
+All figures are cycles, measured at commit 88c970c. Seed 6 misses the
+3,000-cycle bound by 598 cycles, and it is a listed known failure. The worst CP-OFDM symbol is the one that the
 DFT-spread symbol was placed in front of. Seeds 0 to 3 run the two
 carriers on air together and fail on the reader limit above.
 
