@@ -124,6 +124,8 @@ changed to suit a result.
    "``perf_target2_dfts``", "as ``perf_target2`` in DFT-spread mode; an even seed runs LTE-A 4 x 1,200 at 64-QAM, an odd seed NR 1 x 3,240 at 256-QAM", "as above, against 20,000"
    "``perf_target1_k16_auto``", "as ``perf_target1_k16`` with ENGINE_MODE 0 (load-driven) and the reset thresholds", "as ``perf_target1_k8``"
    "``perf_target4``", "four paced slots of the one-third load of ``units/aly_pm.rst``: 12 data symbols, 4 layers, 256-QAM, K = 8, ENGINE_MODE 0, GATE_EN set, PM_IDLE 16, 10% wait states. Seeds 0 and 1 run CP-OFDM at 91 PRB, seeds 2 and 3 DFT-spread at 90 PRB; an even seed runs G = 2, an odd seed G = 12", "per counted unit, enable_bits / (FLOP_BITS · cycles), against 40%"
+   "``perf_rate_linear``", "one unpaced CP-OFDM symbol of 60 PRB, every layer of the build, 16-QAM, LINEAR set, no wait states; seeds 2, 4, 6 and 12 run at that G", "cycles per RE between the AW handshakes of two LLR bursts, the first that ends after the first tenth of the REs and the last that ends before the last tenth, against max(2, 6/G), the rate of ``aly_mmse``, within 2%"
+   "``perf_rate_kbest``", "as ``perf_rate_linear`` with LINEAR clear, K = 4, no seed and ENGINE_MODE one engine", "as above, against the slowest of ``aly_qr`` (max(2G + 1, 6)/G), ``aly_mmse`` (2) and the engine (K/2)"
    "``power_one_third`` (small build)", "one paced CP-OFDM slot at one third of the build's PRB limit (35 PRB in the small build), every layer, 256-QAM, K = 8, 12 data symbols, ENGINE_MODE 0, GATE_EN set, PM_IDLE 16, 10% wait states; an even seed runs G = 2, an odd seed G = 12", "the LLRs against the model. It measures no target and gives the activity of ``make power`` (``implementation.rst``)"
 
 In ``perf_target4`` the activity counters of the engines, ``aly_qr`` and
@@ -134,6 +136,14 @@ and the test fails. ``+wait=PERCENT`` replaces a measurement's wait
 states. At G = 2 the read port needs 0.826 beats per cycle, so
 ``perf_target2`` with an even seed and ``+wait=45`` falls behind air rate
 and fails on the staging check.
+
+The ``perf_rate_`` tests leave out the first and last tenth of the REs,
+because the pipeline fills and drains there. A burst is issued only when
+all its beats are held, so timing from burst end to burst end cancels the
+grouping of the writes. These tests also fail on a rate more than 2%
+faster than the required one, which no unit can give.
+``+rate_scale=PERCENT`` scales the required figure, and a passing run with
+``+rate_scale=97`` fails.
 
 Required events
 ~~~~~~~~~~~~~~~

@@ -69,6 +69,8 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"perf_target2_dfts", tb::test_perf_target2_dfts},
       {"perf_target1_k16_auto", tb::test_perf_target1_k16_auto},
       {"perf_target4", tb::test_perf_target4},
+      {"perf_rate_linear", tb::test_perf_rate_linear},
+      {"perf_rate_kbest", tb::test_perf_rate_kbest},
       {"power_one_third", tb::test_power_one_third},
       {"dfts_lte_two_codewords", tb::test_dfts_lte_two_codewords},
       {"dfts_nr_256qam", tb::test_dfts_nr_256qam},

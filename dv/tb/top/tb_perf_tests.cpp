@@ -1,6 +1,8 @@
 // Throughput and latency measurements
 
 #include <algorithm>
+#include <cmath>
+#include <cstdlib>
 
 #include "aly_regs.h"
 #include "tb_jobs.h"
@@ -379,5 +381,137 @@ void test_power_one_third(Tb& tb) {
          (unsigned long long)(tb.cycle - released));
   ++tb.checks;
 }
+
+namespace {
+
+const double RATE_TOLERANCE = 0.02;
+
+// G from the seed: 2, 4, 6 and 12 run at that G, any other seed at
+// 2, 4, 6 or 12 by seed mod 4
+int rate_gran(uint64_t seed) {
+  switch (seed) {
+    case 2:
+      return ALY_GRAN_2;
+    case 4:
+      return ALY_GRAN_4;
+    case 6:
+      return ALY_GRAN_6;
+    case 12:
+      return ALY_GRAN_12;
+    default:
+      return (int)(seed % 4);
+  }
+}
+
+// +rate_scale=PERCENT scales the required figure, so a run can be made to
+// require a faster rate than the specification and shown to fail
+double rate_scale(Tb& tb) {
+  const char* match = tb.dut->contextp()->commandArgsPlusMatch("rate_scale=");
+  if (!match || !*match) return 1.0;
+  const int percent = atoi(match + 12);
+  tb.check(percent > 0, format("bad +rate_scale: %s", match));
+  return percent / 100.0;
+}
+
+// One unpaced CP-OFDM symbol of 60 PRB, every layer of the build at 16-QAM,
+// with no wait states, timed at the AW handshakes of its LLR bursts.
+void sustained_rate(Tb& tb, bool linear) {
+  const int gran = rate_gran(tb.options.seed);
+  const int g = gran_size(gran);
+  tb.reset((int)tb.uniform(1, 30));
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 0;
+  Driver driver(tb, 0x08000000u);
+  driver.start(false);
+  if (!linear) tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ONE);
+  Allocator allocator(0x10000000u);
+
+  JobSpec spec;
+  spec.linear = linear;
+  spec.layers = tb.build.layers;
+  spec.kbest = ALY_KBEST_4;
+  spec.gran = gran;
+  spec.mod0 = ALY_MOD_16QAM;
+  spec.prb = 60;
+  spec.symbols = 1;
+  spec.scale = 0x10;
+  spec.tag = 0x5A7E;
+  Job job = make_job(tb, allocator, spec, 0);
+  tb.note("job " + describe(spec) + (linear ? "" : ", ENGINE_MODE 1"));
+
+  // Find the required cycles per RE, the slowest unit the job passes. A
+  // K-best job without seed gives aly_mmse no group work.
+  const double mmse = linear ? std::max(2.0, 6.0 / g) : 2.0;
+  const double qr = std::max(2.0 * g + 1.0, 6.0) / g;
+  const double engine = (double)(4 << spec.kbest) / 2.0;
+  double required = mmse;
+  const char* slowest = "aly_mmse";
+  if (!linear && qr > required) {
+    required = qr;
+    slowest = "aly_qr";
+  }
+  if (!linear && engine > required) {
+    required = engine;
+    slowest = "K-best engine";
+  }
+  required *= rate_scale(tb);
+
+  // REs complete at each LLR burst's AW handshake
+  const int m = subcarriers(spec);
+  const uint32_t base = job.desc[ALY_DESC_LLR_BASE0];
+  const uint32_t bytes = llr_stream_bytes(spec, 0);
+  const uint32_t re_bytes = bytes / m;
+  struct Burst {
+    uint64_t cycle;
+    int res_done;
+  };
+  std::vector<Burst> bursts;
+  tb.mem.write_address_hooks.push_back([&](uint32_t address, int beats, uint64_t cycle) {
+    if (address < base || address >= base + bytes) return;
+    const uint32_t end = std::min(address + 32u * beats, base + bytes);
+    bursts.push_back(Burst{cycle, (int)((end - base) / re_bytes)});
+  });
+  driver.submit(job);
+  tb.axil.wr(ALY_REG_CTRL, ALY_CTRL_ENABLE);
+  driver.run_until_idle(200000);
+  tb.check(driver.checked == 1, format("%d records checked, expected 1", driver.checked));
+  report_counts(tb, driver.checked, driver.llr_bytes_checked);
+
+  // Time the bursts between the first and last tenth of the REs. The first
+  // tenth holds the pipeline fill, while the FIFOs between the units still
+  // take REs faster than the slowest unit, and the last holds the drain and
+  // the flush of the final burst. Both ends are burst ends, so the quantizing
+  // of the writes into 16-beat bursts cancels.
+  const int low = (m + 9) / 10;
+  const int high = m - low;
+  const Burst* first = nullptr;
+  const Burst* last = nullptr;
+  for (const Burst& burst : bursts) {
+    if (!first && burst.res_done >= low) first = &burst;
+    if (burst.res_done <= high) last = &burst;
+  }
+  tb.check(first && last && last->res_done - first->res_done >= m / 2,
+           format("%zu LLR bursts seen, too few to span half of the %d REs", bursts.size(), m));
+  const int res = last->res_done - first->res_done;
+  const double measured = (double)(last->cycle - first->cycle) / res;
+  const bool met = std::fabs(measured - required) <= RATE_TOLERANCE * required;
+  printf("RESULT sustained rate, %s, %d layers 16-QAM, G = %d, 60 PRB, %d%% wait states: "
+         "%.3f cycles per RE (%llu cycles over REs %d to %d), required %.3f (%s) within "
+         "%.0f%% (%s)\n",
+         linear ? "linear" : "K = 4 on one engine", spec.layers, g, tb.mem.wait_percent,
+         measured, (unsigned long long)(last->cycle - first->cycle), first->res_done,
+         last->res_done, required, slowest, 100.0 * RATE_TOLERANCE, met ? "met" : "MISSED");
+
+  // A rate faster than the slowest unit's means the measurement is wrong.
+  require_target(tb, met,
+                 format("sustained rate %s: %.3f cycles per RE against %.3f",
+                        measured > required ? "missed" : "faster than the slowest unit",
+                        measured, required));
+}
+
+}  // namespace
+
+void test_perf_rate_linear(Tb& tb) { sustained_rate(tb, true); }
+
+void test_perf_rate_kbest(Tb& tb) { sustained_rate(tb, false); }
 
 }  // namespace tb

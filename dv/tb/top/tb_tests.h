@@ -88,6 +88,8 @@ void test_perf_target2_dfts(Tb& tb);
 void test_perf_target1_k16_auto(Tb& tb);
 void test_perf_target4(Tb& tb);
 void test_power_one_third(Tb& tb);
+void test_perf_rate_linear(Tb& tb);
+void test_perf_rate_kbest(Tb& tb);
 
 void test_dfts_lte_two_codewords(Tb& tb);
 void test_dfts_nr_256qam(Tb& tb);
