@@ -517,6 +517,7 @@ Outcome tests
    "``rule_invalid_no_reads``", "an INVALID job reads no input and writes no LLR", "Six rounds of 4 to 9 jobs, about 40% of them INVALID with every field code of the build and some with two faults, the others random valid jobs, about 30% of them paced and credited in steps of 1 to 100 records, and in the large build some DFT-spread. Every address of an INVALID job (RE_BASE, CH_BASE and both LLR bases, with strides up to 32 KB) lies in a window that no valid job uses. A read burst that touches the window fails the run, and so does a strobe there."
    "``rule_ring_tail_wrap``", "the RING_TAIL acceptance rule, RING_ERROR, RING_EMPTY and RING_FULL with the head away from zero and past the wrap at 128", "INVALID jobs move RING_HEAD by 1 to 80 entries per stage, over at least 300 jobs. With ENABLE clear, every ring entry is given an INVALID descriptor and RING_TAIL is written 40 times in even stages, ending with the ring full, and 3 to 12 times in odd stages. The values are head + 64, head + 65, one behind the tail, head + 127, small steps and random values. Each write must be accepted or refused by the rule taken modulo 128, and RING_TAIL, RING_ERROR, ``irq_error``, RING_EMPTY and RING_FULL are read after it. ENABLE is then set, and exactly the jobs from head to tail must run, in ring order."
    "``rule_quiesce_waits``", "a change of the engine count asked for during a quiesce waits for it to end", "Large build only. Two K-best jobs of 12 to 24 PRB at K = 16 run on both engines. Once they write LLRs, the memory withholds WREADY, so engine 1 keeps vectors that it cannot pass on. After 3,000 to 5,000 cycles ENGINE_MODE 1 is written, and ENGINES must read 1 at once. If QUIESCE stays set for the next 2,000 cycles, ENGINE_MODE 2 is written, and every PM_STATUS read of the 2,000 cycles after it must show ENGINES 1 and QUIESCE set. The write port is then released, both engines must return, and the jobs must match the model. Of six rounds, at least one must hold the quiesce."
+   "``rule_record_follows_llr``", "a job's record AW rises within 64 cycles of the later of its last LLR B response and the AW of the previous job's record", "Large build only, with AW and W taken without wait states. Seed 1 queues a DFT-spread job (10 PRB, 2 layers, K = 8, one symbol) and a CP-OFDM job (60 PRB, 4 layers, K = 16, G = 2, two symbols), both 16-QAM, behind one doorbell. Seed 2 paces the CP-OFDM job and credits the second half of its second symbol 20,000 cycles after the doorbell. Seed 3 runs 4 to 7 random jobs of both modes, about a third of them paced near air rate, behind one or two doorbells. Seed 4 runs eight rounds of a CP-OFDM job at K = 16 on one engine with a DFT-spread job of 1 to 5 PRB behind it, to bring a ready DFT-spread symbol behind the CP-OFDM job's last symbol, and reports the rounds in which a DFT-spread LLR burst came before the CP-OFDM record. The wait of every record is printed. Records, COMP_WR and DONE must come in job order, and every record and LLR byte must match the model."
 
 Specification coverage
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -623,6 +624,7 @@ outcome the testbench cannot observe is listed with the reason.
    "channel reads take priority over RE reads when both have staging space", "AXI4 memory port", "``rule_channel_priority`` (the first channel burst of a job, with both staging buffers empty)"
    "LLR writes of jobs of one mode issued in job order, and the writes of one symbol of one job contiguous among the writes of its codeword index", "AXI4 memory port, Jobs in flight together", "``job_field_corners``, ``job_error_mix``, ``job_aw_waits_w``, ``job_credit_race``, ``job_mixed_random``"
    "records, COMP_WR and DONE in job order while CP-OFDM jobs overtake DFT-spread jobs, also across INVALID jobs and aborts", "Jobs in flight together", "``job_mixed_random``, ``dfts_mixed_traffic``"
+   "a job's record follows its last LLR B response within 64 cycles once every older record has been issued", "Jobs in flight together", "``rule_record_follows_llr`` (DFT-spread records behind CP-OFDM symbols; the other direction was tried, not placed)"
    "RE reads and input credit in job order, also behind a paced job that waits for credit, and a held paced job reads exactly the RE beats its credit allows", "Jobs in flight together, Input pacing", "``rule_re_read_order`` (every AR beat, the large build also with DFT-spread jobs)"
    "header and channel reads can run ahead of the RE reads into later jobs, and are in job order", "Jobs in flight together", "not checked. ``interface.rst`` allows the read-ahead without requiring it, and its table gives job order for these reads while its text lets the header of an unpaced job pass a paced job that waits at a symbol end. ``rule_re_read_order`` counts the header and channel beats read ahead of an older job's RE beats and those that come after a later job's"
    "gates open on work and close after PM_IDLE with GATE_EN set", "Power management", "``pm_gates``, ``job_light_load``, ``job_paced_credit``"

@@ -99,6 +99,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"rule_ring_tail_wrap", tb::test_rule_ring_tail_wrap},
       {"rule_quiesce_waits", tb::test_rule_quiesce_waits},
       {"rule_write_effect", tb::test_rule_write_effect},
+      {"rule_record_follows_llr", tb::test_rule_record_follows_llr},
   };
   return table;
 }

@@ -1877,4 +1877,323 @@ void test_rule_write_effect(Tb& tb) {
                      "BVALID rose (offsets above, 0 expected)");
 }
 
+namespace {
+
+// Cycles allowed from the later of a job's last LLR B response and the AW
+// of the previous job's record to the rise of the job's own record AWVALID.
+const uint64_t RECORD_WAIT_BOUND = 64;
+
+struct RecordWait {
+  uint32_t seq = 0;
+  std::string job;
+  uint64_t last_response = 0, previous_record = 0, raised = 0;
+  int later_bursts = 0, later_dfts_bursts = 0;
+  int held_bursts = 0;  // LLR bursts of later jobs after the job's last LLR B
+};
+
+struct RecordWatch {
+  std::map<uint32_t, uint64_t> last_response;  // last LLR B response, by seq
+  std::map<uint32_t, uint64_t> last_burst;     // last LLR AW, by seq
+  std::vector<std::pair<uint64_t, uint32_t>> bursts;  // LLR AW cycle and seq
+  std::map<uint32_t, uint64_t> record_taken;   // record AW handshake, by seq
+  std::map<uint32_t, bool> dfts;               // mode of each job, by seq
+  uint32_t records_taken = 0, records_raised = 0;
+  bool valid_before = false;
+  uint64_t taken_cycle = ~0ull;
+  std::vector<RecordWait> waits;
+};
+
+const Job* llr_job(Driver& driver, uint32_t address) {
+  for (const Job& job : driver.pending) {
+    if (job.invalid_field) continue;
+    for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
+      const uint32_t base = job.desc[ALY_DESC_LLR_BASE0 + c];
+      if (address >= base && address - base < ((llr_stream_bytes(job.spec, c) + 31) & ~31u))
+        return &job;
+    }
+  }
+  return nullptr;
+}
+
+// Time every record AW against the job's last LLR B response and the
+// previous record. A wait past the bound is reported and the run goes on,
+// so that every job's wait is printed.
+std::shared_ptr<RecordWatch> watch_record_waits(Tb& tb, Driver& driver) {
+  auto watch = std::make_shared<RecordWatch>();
+  auto in_ring = [&driver](uint32_t address) {
+    return address >= driver.comp_base && address - driver.comp_base < 64 * 32;
+  };
+
+  tb.mem.write_address_hooks.push_back(
+      [&driver, watch, in_ring](uint32_t address, int beats, uint64_t cycle) {
+        watch->taken_cycle = cycle;
+        if (in_ring(address)) {
+          for (int i = 0; i < beats; ++i) watch->record_taken[watch->records_taken++] = cycle;
+          return;
+        }
+        const Job* job = llr_job(driver, address);
+        if (!job) return;
+        watch->last_burst[job->seq] = cycle;
+        watch->bursts.emplace_back(cycle, job->seq);
+        watch->dfts[job->seq] = job->spec.dfts;
+      });
+
+  tb.mem.write_resp_hooks.push_back(
+      [&driver, watch, in_ring](uint32_t address, int, int, uint64_t cycle) {
+        if (in_ring(address)) return;
+        const Job* job = llr_job(driver, address);
+        if (job) watch->last_response[job->seq] = cycle;
+      });
+
+  // find the first cycle of every record AW
+  tb.cycle_hooks.push_back([&tb, &driver, watch, in_ring] {
+    const bool valid = tb.dut->m_axi_awvalid;
+    const bool fresh = valid && (!watch->valid_before || watch->taken_cycle == tb.cycle - 1);
+    watch->valid_before = valid;
+    if (!fresh || !in_ring(tb.dut->m_axi_awaddr)) return;
+
+    RecordWait wait;
+    wait.seq = watch->records_raised++;
+    wait.raised = tb.cycle;
+    for (const Job& job : driver.pending)
+      if (job.seq == wait.seq) wait.job = describe(job.spec);
+    auto response = watch->last_response.find(wait.seq);
+    ++tb.checks;
+    if (response == watch->last_response.end()) {
+      tb.defer(format("record of job seq %u raised on cycle %llu before any B response of its "
+                      "LLR writes",
+                      wait.seq, (unsigned long long)tb.cycle));
+      return;
+    }
+    wait.last_response = response->second;
+    if (wait.seq > 0) {
+      auto previous = watch->record_taken.find(wait.seq - 1);
+      tb.check(previous != watch->record_taken.end(),
+               format("record of job seq %u raised before the AW of record %u was taken",
+                      wait.seq, wait.seq - 1));
+      wait.previous_record = previous->second;
+    }
+
+    // LLR bursts of later jobs issued after the job's own last LLR burst
+    const uint64_t own_last = watch->last_burst[wait.seq];
+    for (auto burst = watch->bursts.rbegin();
+         burst != watch->bursts.rend() && burst->first > own_last; ++burst) {
+      if (burst->second <= wait.seq) continue;
+      ++wait.later_bursts;
+      if (watch->dfts[burst->second]) ++wait.later_dfts_bursts;
+      if (burst->first > wait.last_response) ++wait.held_bursts;
+    }
+
+    const uint64_t start = std::max(wait.last_response, wait.previous_record);
+    const uint64_t gap = wait.raised - start;
+    const std::string previous =
+        wait.seq ? format("previous record AW on %llu", (unsigned long long)wait.previous_record)
+                 : std::string("no previous record");
+    tb.note(format("job seq %u [%s]: last LLR B on cycle %llu, %s, record AWVALID on %llu, "
+                   "%llu cycles after the later of the two, %llu after its last LLR B; LLR "
+                   "bursts of later jobs after its own last burst %d (%d DFT-spread), after its "
+                   "last B %d",
+                   wait.seq, wait.job.c_str(), (unsigned long long)wait.last_response,
+                   previous.c_str(), (unsigned long long)wait.raised, (unsigned long long)gap,
+                   (unsigned long long)(wait.raised - wait.last_response), wait.later_bursts,
+                   wait.later_dfts_bursts, wait.held_bursts));
+    if (gap > RECORD_WAIT_BOUND)
+      tb.defer(format("record of job seq %u raised %llu cycles after its last LLR B response "
+                      "(cycle %llu) and the previous record's AW (cycle %llu), expected at most "
+                      "%llu; %d LLR bursts of later jobs came between",
+                      wait.seq, (unsigned long long)gap, (unsigned long long)wait.last_response,
+                      (unsigned long long)wait.previous_record,
+                      (unsigned long long)RECORD_WAIT_BOUND, wait.later_bursts));
+    watch->waits.push_back(wait);
+  });
+  return watch;
+}
+
+JobSpec record_spec(Tb& tb, bool dfts, int prb, int layers, int kbest, int symbols, int mod = 1) {
+  JobSpec spec;
+  spec.dfts = dfts;
+  spec.prb = prb;
+  spec.layers = layers;
+  spec.kbest = kbest;
+  spec.mod0 = mod;
+  spec.symbols = symbols;
+  spec.tag = (uint16_t)tb.uniform(0, 0xFFFF);
+  return spec;
+}
+
+// Give paced records their credit as they arrive and service records
+// until every job has completed.
+void run_paced(Tb& tb, Driver& driver, Pacer& pacer, uint64_t limit) {
+  const uint64_t end = tb.cycle + limit;
+  while (!pacer.finished() || !driver.pending.empty()) {
+    tb.check(tb.cycle < end, format("%zu jobs pending after %llu cycles", driver.pending.size(),
+                                    (unsigned long long)limit));
+    pacer.pump(driver);
+  }
+}
+
+}  // namespace
+
+// A job's completion record must follow its last LLR B response within
+// RECORD_WAIT_BOUND cycles once every older record has been issued, also
+// when jobs of the two modes interleave. Seed 1 runs the field case: a
+// DFT-spread job of 10 PRB, 2 layers and K = 8, and a CP-OFDM job of 60 PRB,
+// 4 layers, K = 16, G = 2 and two symbols, both 16-QAM, unpaced, behind one
+// doorbell with default registers and no wait states. Seed 2 paces the
+// CP-OFDM job, with the second half of its second symbol credited 20,000
+// cycles after the doorbell, so a record held behind that symbol waits for
+// input that has not arrived. Seed 3 queues 4 to 7 random jobs of both modes,
+// a third of them paced at about air rate, in one or two doorbells.
+//
+// Seed 4 tries the other direction, a CP-OFDM record held behind a later
+// DFT-spread symbol. Reads and credit are in job order, so the DFT-spread
+// symbol can be ready at the merges before the older CP-OFDM job's last
+// symbol has ended only if that symbol is slow to detect and the DFT-spread
+// symbol fast to transform. Each round therefore queues a CP-OFDM job at
+// K = 16 on one engine and a DFT-spread job of 1 to 5 PRB behind it. The
+// DFT-spread items still pass aly_mmse behind every item of the CP-OFDM
+// job, so only the smallest symbols can come close, and their hold would be
+// short. The test reports per round whether LLR bursts of the DFT-spread job
+// came between the CP-OFDM job's last LLR burst and its record, which the
+// ports show but which does not prove that the record was held.
+//
+// Write channels take AW and W without wait states in every seed, so the
+// memory does not stretch the wait. Records, COMP_WR and DONE are checked in
+// job order, and every record and LLR byte against the model.
+void test_rule_record_follows_llr(Tb& tb) {
+  tb.reset((int)tb.uniform(1, 30));
+  tb.check(tb.build.dfts, "rule_record_follows_llr needs the DFT-spread path of the large build");
+  const uint64_t variant = tb.options.seed;
+  if (variant == 3) {
+    tb.mem.read_latency_min = (int)tb.uniform(2, 8);
+    tb.mem.read_latency_max = tb.mem.read_latency_min + (int)tb.uniform(0, 40);
+    tb.mem.b_latency_min = (int)tb.uniform(1, 4);
+    tb.mem.b_latency_max = tb.mem.b_latency_min + (int)tb.uniform(0, 20);
+  }
+  Driver driver(tb, random_comp_base(tb));
+  watch_done_order(tb, driver);
+  watch_write_order(tb, driver);
+  auto watch = watch_record_waits(tb, driver);
+  driver.start();
+  Allocator allocator(0x10000000u);
+  const int kbest8 = 1, kbest16 = 2;
+
+  if (variant == 1 || variant == 2) {
+    // the field case, with the CP-OFDM job paced on seed 2
+    std::vector<Job> jobs;
+    jobs.push_back(make_job(tb, allocator, record_spec(tb, true, 10, 2, kbest8, 1), 0));
+    JobSpec cp = record_spec(tb, false, 60, 4, kbest16, 2);
+    cp.paced = variant == 2;
+    jobs.push_back(make_job(tb, allocator, cp, 0));
+    for (size_t i = 0; i < jobs.size(); ++i)
+      tb.note(format("job seq %zu %s", i, describe(jobs[i].spec).c_str()));
+    Pacer pacer(tb);
+    pacer.install();
+    driver.submit(jobs);
+    const uint64_t doorbell = tb.cycle;
+    if (variant == 2) {
+      // the first symbol and half of the second at once, the rest late
+      const size_t records = jobs[1].paced_records.size();
+      const size_t early = records / 2 + records / 4;
+      std::vector<uint64_t> arrivals(records, doorbell);
+      for (size_t r = early; r < records; ++r) arrivals[r] = doorbell + 20000;
+      pacer.add_job(jobs[1], arrivals);
+      tb.note(format("%zu of %zu records credited at the doorbell, the rest on cycle %llu",
+                     early, records, (unsigned long long)(doorbell + 20000)));
+    }
+    run_paced(tb, driver, pacer, 400000);
+  } else if (variant == 4) {
+    tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | ALY_PM_ENGINES_ONE);
+    struct Pair {
+      int cp_prb, dfts_prb, dfts_layers;
+    };
+    const Pair pairs[] = {{24, 1, 1}, {24, 2, 1}, {24, 3, 1}, {40, 5, 1}, {24, 1, 2},
+                          {40, 2, 2}, {40, 1, 4}, {60, 3, 2}};
+    int reached = 0, round = 0;
+    for (const Pair& pair : pairs) {
+      std::vector<Job> jobs;
+      jobs.push_back(make_job(tb, allocator, record_spec(tb, false, pair.cp_prb, 4, kbest16, 2), 0));
+      jobs.push_back(make_job(
+          tb, allocator, record_spec(tb, true, pair.dfts_prb, pair.dfts_layers, kbest16, 1, 3), 0));
+      const uint32_t first = driver.next_seq;
+      tb.note(format("round %d: job seq %u %s, job seq %u %s", round, first,
+                     describe(jobs[0].spec).c_str(), first + 1, describe(jobs[1].spec).c_str()));
+      const size_t seen = watch->waits.size();
+      driver.submit(jobs);
+      driver.run_until_idle(400000);
+      tb.check(watch->waits.size() == seen + 2,
+               format("round %d: %zu records timed, expected 2", round, watch->waits.size() - seen));
+      const RecordWait& older = watch->waits[seen];
+      const bool behind = older.later_dfts_bursts > 0;
+      reached += behind;
+      tb.note(format("round %d: %s", round,
+                     behind ? format("%d LLR bursts of the DFT-spread job came between the "
+                                     "CP-OFDM job's last LLR burst and its record, %d of them "
+                                     "after its last LLR B",
+                                     older.later_dfts_bursts, older.held_bursts).c_str()
+                            : "no LLR burst of the DFT-spread job came before the CP-OFDM "
+                              "job's record"));
+      ++round;
+    }
+    tb.note(format("a DFT-spread LLR burst came before the CP-OFDM record in %d of %d rounds",
+                   reached, round));
+  } else {
+    // random jobs of both modes, some paced
+    tb.axil.wr(ALY_REG_PM_CTRL, ALY_PM_GATE_EN | (uint32_t)tb.uniform(0, 2));
+    RandomJobOptions options;
+    options.allow_dfts = true;
+    options.prb_max = 40;
+    options.symbols_max = 3;
+    const int count = (int)tb.uniform(4, 7);
+    std::vector<Job> jobs;
+    std::vector<int> modes;
+    for (int i = 0; i < count; ++i) modes.push_back(i < 2 ? i : (int)tb.chance(45));
+    std::shuffle(modes.begin(), modes.end(), tb.rng);
+    for (int i = 0; i < count; ++i) {
+      JobSpec spec = random_spec(tb, options);
+      while ((int)spec.dfts != modes[i]) spec = random_spec(tb, options);
+      spec.paced = tb.chance(35);
+      jobs.push_back(make_job(tb, allocator, spec, 0));
+      tb.note(format("job seq %d %s", i, describe(spec).c_str()));
+    }
+
+    // air times: a few cycles per record, with a gap before some symbols
+    Pacer pacer(tb);
+    pacer.install();
+    const size_t split = (size_t)tb.uniform(1, count);
+    std::vector<Job> first(jobs.begin(), jobs.begin() + split);
+    driver.submit(first);
+    uint64_t air = tb.cycle + tb.uniform(0, 2000);
+    for (const Job& job : jobs) {
+      if (!job.spec.paced) continue;
+      const size_t per_symbol = job.paced_records.size() / job.spec.symbols;
+      std::vector<uint64_t> arrivals;
+      for (size_t r = 0; r < job.paced_records.size(); ++r) {
+        if (r % per_symbol == 0 && tb.chance(50)) air += tb.uniform(0, 3000);
+        air += tb.uniform(0, 3);
+        arrivals.push_back(air);
+      }
+      pacer.add_job(job, arrivals);
+    }
+    if (split < jobs.size()) {
+      tb.step((int)tb.uniform(0, 2000));
+      std::vector<Job> second(jobs.begin() + split, jobs.end());
+      driver.submit(second);
+    }
+    tb.note(format("%zu jobs behind the first doorbell, %zu behind the second", split,
+                   jobs.size() - split));
+    run_paced(tb, driver, pacer, 1000000);
+  }
+
+  // every record timed, and the worst wait
+  tb.check(watch->records_raised == driver.next_seq,
+           format("%u records raised for %u jobs", watch->records_raised, driver.next_seq));
+  uint64_t worst = 0;
+  for (const RecordWait& wait : watch->waits)
+    worst = std::max(worst, wait.raised - std::max(wait.last_response, wait.previous_record));
+  tb.note(format("%zu records timed, worst wait %llu cycles, bound %llu", watch->waits.size(),
+                 (unsigned long long)worst, (unsigned long long)RECORD_WAIT_BOUND));
+  report(tb, driver);
+}
+
 }  // namespace tb

@@ -121,6 +121,7 @@ void test_rule_invalid_no_reads(Tb& tb);
 void test_rule_ring_tail_wrap(Tb& tb);
 void test_rule_quiesce_waits(Tb& tb);
 void test_rule_write_effect(Tb& tb);
+void test_rule_record_follows_llr(Tb& tb);
 
 }  // namespace tb
 
