@@ -13,6 +13,16 @@ bind aly_fifo aly_activity_counter #(
     .count({8'(push), 8'(push), 8'(pop), 8'(push != pop)})
 );
 
+bind aly_fifo_ram aly_activity_counter #(
+    .TERMS (4),
+    .WIDTH ({32'(PTR_W), 32'(PTR_W), 32'(COUNT_W), 32'(1)}),
+    .COPIES({32'(1), 32'(1), 32'(1), 32'(1)})
+) u_activity (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count({8'(push), 8'(pop), 8'(push != pop), 8'(read || pop)})
+);
+
 // Arrays over 4,096 bits are RAM macros on ASAP7 and hold no flops.
 bind aly_ram_1r1w aly_activity_counter #(
     .TERMS (2),

@@ -64,7 +64,8 @@ bind aly_qr_rotate aly_qr_rotate_checker #(
     .NUM_LAYERS(NUM_LAYERS),
     .HALF      (HALF),
     .CPROD_W   (CPROD_W),
-    .ROT_ACC_W (ROT_ACC_W)
+    .ROT_ACC_W (ROT_ACC_W),
+    .OUT_DEPTH (OUT_DEPTH)
 ) u_checker (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -78,5 +79,8 @@ bind aly_qr_rotate aly_qr_rotate_checker #(
     .prod_re_b  (prod_re_b),
     .prod_im_b  (prod_im_b),
     .acc_re_c   (acc_re_c),
-    .acc_im_c   (acc_im_c)
+    .acc_im_c   (acc_im_c),
+    .reserved   (reserved_q),
+    .tri_count  (u_tri_fifo.count_q),
+    .head_count (u_head_fifo.count_q)
 );

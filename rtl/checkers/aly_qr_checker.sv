@@ -328,10 +328,12 @@ module aly_qr_checker
     enable_bits = run_enable_bits_q + u_front.u_activity.enable_bits_q +
         u_result.u_activity.enable_bits_q + u_result.u_result_ram.u_activity.enable_bits_q +
         u_rotate.u_activity.enable_bits_q + u_rotate.u_tri_fifo.u_activity.enable_bits_q +
+        u_rotate.u_tri_fifo.u_ram.u_activity.enable_bits_q +
         u_rotate.u_head_fifo.u_activity.enable_bits_q;
     flop_bits = RUN_BITS + u_front.u_activity.flop_bits + u_result.u_activity.flop_bits +
         u_result.u_result_ram.u_activity.flop_bits + u_rotate.u_activity.flop_bits +
-        u_rotate.u_tri_fifo.u_activity.flop_bits + u_rotate.u_head_fifo.u_activity.flop_bits;
+        u_rotate.u_tri_fifo.u_activity.flop_bits + u_rotate.u_tri_fifo.u_ram.u_activity.flop_bits +
+        u_rotate.u_head_fifo.u_activity.flop_bits;
     for (int step = 0; step < NUM_LAYERS; step++) begin
       enable_bits += step_enable_bits[step];
       flop_bits += step_flop_bits[step];

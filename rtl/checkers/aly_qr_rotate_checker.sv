@@ -6,7 +6,9 @@ module aly_qr_rotate_checker
     parameter int unsigned NUM_LAYERS = LAYERS_MAX,
     parameter int unsigned HALF = 4,
     parameter int unsigned CPROD_W = 2 * SAMPLE_W + 1,
-    parameter int unsigned ROT_ACC_W = CPROD_W + 4
+    parameter int unsigned ROT_ACC_W = CPROD_W + 4,
+    parameter int unsigned OUT_DEPTH = 12,
+    parameter int unsigned RESERVE_W = $clog2(OUT_DEPTH + 1)
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -20,7 +22,10 @@ module aly_qr_rotate_checker
     input logic signed [  CPROD_W-1:0] prod_re_b  [NUM_LAYERS][HALF],
     input logic signed [  CPROD_W-1:0] prod_im_b  [NUM_LAYERS][HALF],
     input logic signed [ROT_ACC_W-1:0] acc_re_c   [NUM_LAYERS],
-    input logic signed [ROT_ACC_W-1:0] acc_im_c   [NUM_LAYERS]
+    input logic signed [ROT_ACC_W-1:0] acc_im_c   [NUM_LAYERS],
+    input logic        [RESERVE_W-1:0] reserved,
+    input logic        [RESERVE_W-1:0] tri_count,
+    input logic        [RESERVE_W-1:0] head_count
 );
 
   // copy the unpacked registers for $stable
@@ -43,6 +48,20 @@ module aly_qr_rotate_checker
   // layer count of the job in each stage, from the context table
   assign a_layers = cfg_all_job[a_ctx].layers;
   assign b_layers = cfg_all_job[b_ctx].layers;
+
+  // The output queues ignore their input readies, so the reservation must
+  // bound both of them.
+  a_reserve_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= RESERVE_W'(OUT_DEPTH))
+  else $error("aly_qr rotator: %0d entries reserved, depth %0d", reserved, OUT_DEPTH);
+
+  a_reserve_tri :
+  assert property (@(posedge clk) disable iff (!rst_n) tri_count <= reserved)
+  else $error("aly_qr rotator: triangle queue holds %0d, %0d reserved", tri_count, reserved);
+
+  a_reserve_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_count <= reserved)
+  else $error("aly_qr rotator: head queue holds %0d, %0d reserved", head_count, reserved);
 
   // operand registers of absent sorted positions never load
   for (genvar position = 0; position < NUM_LAYERS; position++) begin : g_position

@@ -29,7 +29,11 @@ module aly_qr_rotate
   localparam int unsigned HALF = (NUM_ANTENNAS + 1) / 2;
   localparam int unsigned CPROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned ROT_ACC_W = CPROD_W + 4;
-  localparam int unsigned OUT_DEPTH = 6;
+  // The dispatcher pops an item only with the aly_lin item of its RE, up to
+  // 19 cycles after the accept, so 10 entries cover the round trip at one RE
+  // every 2 cycles and 2 more are margin.
+  localparam int unsigned OUT_DEPTH = 12;
+  localparam int unsigned OFF_COUNT = NUM_LAYERS * (NUM_LAYERS - 1) / 2;
   localparam int unsigned RESERVE_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned PASS_GROUPS_W = $clog2(SYMBOLS_MAX * SUBCARRIERS_MAX / 2 + 1);
@@ -41,17 +45,18 @@ module aly_qr_rotate
     layer_count_t layers;
   } rot_tag_t;
 
+  // output entries hold only the build's own layers
   typedef struct packed {
     item_hdr_t hdr;
     subcarrier_t subcarrier;
-    tri_cplx_t [LAYERS_MAX-1:0] y_rot;
+    tri_cplx_t [NUM_LAYERS-1:0] y_rot;
   } rot_head_t;
 
   typedef struct packed {
-    logic [LAYERS_MAX-1:0][LAYER_W-1:0] perm;
-    tri_t [LAYERS_MAX-1:0] r_diag;
-    inv_t [LAYERS_MAX-1:0] r_diag_inv;
-    tri_cplx_t [OFF_DIAG_MAX-1:0] r_off;
+    logic [NUM_LAYERS-1:0][LAYER_W-1:0] perm;
+    tri_t [NUM_LAYERS-1:0] r_diag;
+    inv_t [NUM_LAYERS-1:0] r_diag_inv;
+    tri_cplx_t [OFF_COUNT-1:0] r_off;
   } rot_tri_t;
 
   function automatic logic signed [ROT_ACC_W-1:0] round_saturate(
@@ -408,16 +413,27 @@ module aly_qr_rotate
 
   // the triangle is taken while the head is still in place
   always_comb begin
+    int unsigned entry;
     tri_a = '0;
+    entry = 0;
     if (a_rotate_q) begin
-      tri_a.perm = head.triangle.perm;
-      tri_a.r_diag = head.triangle.r_diag;
-      tri_a.r_diag_inv = head.triangle.r_diag_inv;
-      tri_a.r_off = head.triangle.r_off;
+      for (int position = 0; position < NUM_LAYERS; position++) begin
+        tri_a.perm[position] = head.triangle.perm[position];
+        tri_a.r_diag[position] = head.triangle.r_diag[position];
+        tri_a.r_diag_inv[position] = head.triangle.r_diag_inv[position];
+      end
+      for (int row = 0; row < NUM_LAYERS; row++) begin
+        for (int col = row + 1; col < NUM_LAYERS; col++) begin
+          tri_a.r_off[entry] = head.triangle.r_off[off_index(row, col)];
+          entry++;
+        end
+      end
     end
   end
 
-  aly_fifo #(
+  // Keep the triangles in the RAM wrapper, because they are the wide part of
+  // the entry. Its read register loads before the head reaches the output.
+  aly_fifo_ram #(
       .WIDTH($bits(rot_tri_t)),
       .DEPTH(OUT_DEPTH)
   ) u_tri_fifo (
@@ -452,14 +468,23 @@ module aly_qr_rotate
   assign out_pop = qr_disp_valid && qr_disp_ready;
 
   always_comb begin
+    int unsigned entry;
     qr_disp_item = '0;
     qr_disp_item.hdr = head_out.hdr;
     qr_disp_item.subcarrier = head_out.subcarrier;
-    qr_disp_item.y_rot = head_out.y_rot;
-    qr_disp_item.perm = tri_out.perm;
-    qr_disp_item.r_diag = tri_out.r_diag;
-    qr_disp_item.r_diag_inv = tri_out.r_diag_inv;
-    qr_disp_item.r_off = tri_out.r_off;
+    for (int position = 0; position < NUM_LAYERS; position++) begin
+      qr_disp_item.y_rot[position] = head_out.y_rot[position];
+      qr_disp_item.perm[position] = tri_out.perm[position];
+      qr_disp_item.r_diag[position] = tri_out.r_diag[position];
+      qr_disp_item.r_diag_inv[position] = tri_out.r_diag_inv[position];
+    end
+    entry = 0;
+    for (int row = 0; row < NUM_LAYERS; row++) begin
+      for (int col = row + 1; col < NUM_LAYERS; col++) begin
+        qr_disp_item.r_off[off_index(row, col)] = tri_out.r_off[entry];
+        entry++;
+      end
+    end
   end
 
   // output space reserved at accept
