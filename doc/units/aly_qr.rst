@@ -233,7 +233,8 @@ Timing and buffers
    "step output register", "230, 428, 626, 664 bits", "146, 184 bits"
    "Gram rows waiting per step", "none", "up to 3"
    "column buffers", "2 groups", "2 groups"
-   "output queues", "6 items", "6 items"
+   "output queues (head in flops, triangle in ``aly_fifo_ram``)", "12 items", "12 items"
+   "output entry, head and triangle", "193 and 400 bits", "113 and 120 bits"
 
 The result queue depth is the pipeline latency divided by the interval,
 rounded up, plus 2. Its space is reserved when a group starts, so a group
@@ -244,6 +245,21 @@ cycles to this, the time its rows wait for the Gram products.
 The meta FIFO of a step carries only the tag of a decomposition, the layers
 of its working slots and the results of earlier steps, for the build's own
 layers.
+
+The rotator reserves an entry of the output queues when it accepts an RE
+and frees it when the dispatcher pops the rot item. The dispatcher pops an
+item only together with the ``aly_lin`` item of the same RE, up to 19
+cycles after the accept at full rate. Ten entries cover that round trip at
+one RE every 2 cycles, and the other two are margin, so the RE fork in
+front of ``aly_qr`` and ``aly_mmse`` is never held by a full queue. An
+entry carries only the build's own layers. The triangle is the wide part,
+so it is kept in ``aly_fifo_ram``, whose read register loads at least one
+cycle before the head of the same item reaches the output. In the large
+build the 12 × 400 bits fill 9 ``fakeregfile_32x46`` macros, which take
+less area than 4,800 flops and their read multiplexer. The small build's
+12 × 120 bits stay in flops. The rotator checker asserts that the
+reservation never exceeds the depth and that neither queue holds more items
+than are reserved.
 
 A step works as follows. Its Gram stage forms, for every beat, the squared
 norms of the remaining columns and the Gram entries of every pair of them,
@@ -304,22 +320,22 @@ unit that holds flops (front, steps, update passes, rsqrt, result queue,
 rotator, their FIFOs and small RAMs), and the checker sums them and reports
 ``aly_qr`` through ``aly_activity_report``. The count covers every flop
 register that synthesis keeps, including control flops that load on every
-edge. It leaves out RAM arrays of more than 4,096 bits (the row buffers and
-the result queue), which are macros on ASAP7, and registers that nothing
-reads. The latter are all in the last step, which has one working column:
-its Gram row, projections and their products, the slot enables and pivot
+edge. It leaves out RAM arrays of more than 4,096 bits (the row buffers,
+the result queue and the large build's triangle queue), which are macros
+on ASAP7, and registers that nothing reads. The latter are all in the
+last step, which has one working column: its Gram row, projections and their products, the slot enables and pivot
 copies of its update pass, and its last-beat flags, which ``aly_qr_result``
 does not take (595 bits in the large build).
 
-.. csv-table:: Flop bits of ``aly_qr``, RTL of cd4c444
+.. csv-table:: Flop bits of ``aly_qr``, RTL of 0097651
    :header: "flop bits", "large build", "small build"
 
-   "FLOP_BITS of the activity counters", "33,968", "11,394"
-   "Yosys, RAM macros as black boxes", "33,968", "11,394"
+   "FLOP_BITS of the activity counters", "32,734", "not measured"
+   "Yosys, RAM macros as black boxes", "32,734", "10,760"
 
 Mapped to generic gates (``syn/area.py <build> aly_qr <out> generic``,
-RTL of cd4c444), the unit has 1,040,897 cells in the large build and
-193,682 in the small build.
+RTL of 0097651), the unit has 1,038,284 cells in the large build and
+191,981 in the small build.
 
 The large build's FLOP_BITS is the figure that ``perf_target4`` reports.
 The small build runs no activity measurement. You can repeat the Yosys count from the
@@ -337,12 +353,12 @@ small build)::
     awk '$2 ~ /^\$[a-z]*dff[a-z]*_[0-9]+$/ {n = split($2, f, "_"); bits += $1 * f[n]}
       END {print bits " flop bits"}' build/qr_stat.txt
 
-The count leaves out the read-data registers of the five RAMs over 4,096
+The count leaves out the read-data registers of the RAMs over 4,096
 bits, which are inside the macros on ASAP7.
 
-In ``perf_target4`` the enables of ``aly_qr`` are high on 8.9% of its flop
-cycles at one-third load in the CP-OFDM run at G = 2, 2.2% at G = 12 and
-0.9% in the DFT-spread runs.
+In ``perf_target4`` the enables of ``aly_qr`` are high on 11.0% of its flop
+cycles at one-third load in the CP-OFDM run at G = 2, 2.7% at G = 12 and
+1.0% in the DFT-spread runs.
 
 Shared arithmetic blocks
 ------------------------
