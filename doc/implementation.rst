@@ -247,7 +247,7 @@ large engine).
    "``aly_lin``", "large", "152,167", "18,524", "6,542", 0, 72, "+43.1", "``busy``", "7316cf3"
    "``aly_idft``", "large", "174,775", "43,389", "10,517", 80, 83, "+110.3", "``idft_white_item``", "7316cf3"
    "``aly_white``", "large", "193,438", "24,705", "11,499", 11, 59, "+57.5", "``white_qr_chan_item``", "7316cf3"
-   "``aly_mmse``", "large", "1,215,867", "156,040", "39,130", 84, 322, "−316.7", "``cfg_all_job`` to ``mmse_idft_valid``", "03cb1a3"
+   "``aly_mmse``", "large", "1,117,534", "144,217", "37,716", 84, 296, "+24.7", "``rd_mmse_re_item`` to the result FIFO read enable", "2a1873c"
    "``aly_qr``", "large", "1,095,805", "140,472", "40,799", 71, 276, "+49.8", "``busy``", "db9bba7"
    "``aly_kb_dispatch``", "large", "24,589", "4,181", "5,149", 2, 0, "+125.6", "``disp_coll_bypass_llr``", "7316cf3"
    "``aly_kb``", "large", "1,132,327", "163,843", "125,930", 66, 176, "+72.1", "``occupancy_q`` to ``busy``", "d1f54d0"
@@ -258,7 +258,7 @@ large engine).
    "``aly_llr``", "small", "60,669", "7,607", "5,507", 0, 16, "+77.5", "``llr_wr_ready`` to ``array_llr_ready``", "7316cf3"
    "``aly_lin``", "small", "85,337", "10,563", "4,908", 0, 36, "+68.7", "``lin_disp_item``", "7316cf3"
    "``aly_mmse``", "small", "379,152", "47,798", "15,409", 14, 104, "+103.9", "``rd_mmse_chan_item`` to ``rd_mmse_chan_ready``", "7316cf3"
-   "``aly_qr``", "small", "206,332", "29,618", "10,408", 53, 46, "+80.7", , "cd4c444"
+   "``aly_qr``", "small", "205,050", "29,429", "10,254", 53, 46, "+71.4", "``u_head_fifo`` read pointer to ``qr_disp_item``", "0097651"
    "``aly_kb_dispatch``", "small", "22,150", "3,814", "4,538", 2, 0, "+105.6", "``qr_disp_item`` to ``qr_disp_ready``", "7316cf3"
    "``aly_kb``", "small", "379,322", "55,047", "40,509", 26, 60, "+52.2", "``gate_open`` to ``disp_kb_ready``", "d1f54d0"
 
@@ -266,14 +266,10 @@ The large ``aly_qr`` row is of the RTL of db9bba7. The large unit has not
 been synthesized from the RTL of cd4c444, whose meta FIFOs and norm
 squarers are smaller. The small ``aly_qr`` of cd4c444 took 21 minutes.
 
-The large ``aly_mmse`` row is of 03cb1a3, which keeps each product array
-of the apply, finish, Gram and group inverse stages as its own module
-(``aly_mmse_products``), so ABC maps no module above 78,000 generic cells.
-It took 2 hours 1 minute with a peak of 3.58 GB. Its only failing path
-ran from ``cfg_all_job`` to ``mmse_idft_valid`` through 217 ps of logic,
-and every path between its flops meets with +597.0 ps. The route of each
-output now rides in the output FIFO (907ff99), which removes that path,
-and the unit has not been synthesized again.
+The large ``aly_mmse`` keeps each product array of the apply, finish,
+Gram and group inverse stages as its own module (``aly_mmse_products``),
+so ABC maps no module above 78,000 generic cells. Its synthesis took
+73 minutes on three cores.
 
 The generic-cell account of ``aly_mmse`` (``syn/area.py``) gives
 1,158,512 cells in the large build and 347,859 in the small build on
@@ -383,7 +379,7 @@ memory per cell.
 .. csv-table:: ``scripts/netlist.sh <build> <work>`` on the netlists of the synthesis results
    :header: "build", "units passed", "not checked", "largest check"
 
-   "large", "12 of 13", "``aly_mmse`` (out of memory under a 9 GB limit)", "``aly_kb``, 1,132,327 cells, 832 s, 10.89 GB"
+   "large", "13 of 13", "none", "``aly_mmse``, 1,117,534 cells, 140 s, 11.20 GB (2a1873c); ``aly_kb``, 1,132,327 cells, 832 s, 10.89 GB"
    "small", "11 of 11", "none", "``aly_kb``, 379,322 cells, 119 s, 3.67 GB"
 
 With ``rst_n`` held high the check fails on the large ``aly_pm``,
@@ -498,12 +494,12 @@ gives one run. No unit was routed at reduced size.
    "``aly_lin``", "large", "152,167", "+43.1", 68.5, "router past 24 GB"
    "``aly_idft``", "large", "174,775", "+110.3", 78.6, "router past 24 GB"
    "``aly_white``", "large", "193,438", "+57.5", 87.0, "router past 24 GB"
-   "``aly_qr``", "small", "206,332", "+80.7", 92.8, "router past 24 GB"
+   "``aly_qr``", "small", "205,050", "+71.4", 92.3, "router past 24 GB"
    "``aly_mmse``", "small", "379,152", "+103.9", 170.6, "router past 24 GB"
    "``aly_kb``", "small", "379,322", "+52.2", 170.7, "router past 24 GB"
    "``aly_qr``", "large", "1,095,805", "+49.8", 493.1, "router past 24 GB"
    "``aly_kb``", "large", "1,132,327", "+72.1", 509.5, "router past 24 GB"
-   "``aly_mmse``", "large", "1,215,867", "−316.7", 547.1, "router past 24 GB"
+   "``aly_mmse``", "large", "1,117,534", "+24.7", 502.9, "router past 24 GB"
 
 The cells and slack of each row are those of its synthesis row, and the
 placed slack that of the placed units above.

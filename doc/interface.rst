@@ -702,10 +702,10 @@ A job whose last LLR write is acknowledged before an older job's record has
 been issued holds its own record until that record is issued, so records
 never leave job order. The records, COMP_WR, the slot reservation by
 (JOB_SEQ − COMP_RD) and the interrupts therefore behave exactly as with
-jobs that run one after another, and software written for that case needs
-no change. Only the time between a job's last LLR write and its record can
-grow, up to the time at which every older job's record has been issued.
-No target bounds that time, because target 2 is measured on the LLR writes.
+jobs that run one after another. Once a job's last LLR write has been
+acknowledged and every older job's record has been issued, the job's
+record AW is raised within 64 cycles. The LLR writes themselves can wait
+for a later job's input, as described below.
 
 RE reads and input credit stay in job order, so a job's RE records are read
 only after every older job's records have been requested. Header and
@@ -893,7 +893,8 @@ memory write port.
 
 The DFT-spread path (aly_idft and aly_white) is handled the same way, as one
 pair. It is fed (DFTS_ON set) while any context holds a valid DFT-spread job,
-and it is quiesced when the last such record has been written. DFT-spread
+and it is quiesced on the edge on which COMP_WR advances past the last
+such record. DFT-spread
 items of a job wait for DFTS_ON. In builds without DFT-spread, DFTS_ON reads
 zero and the pair has no gates.
 
@@ -914,7 +915,8 @@ Sustained load
 The table below gives, for each load, whether the block keeps up with air
 rate and the reason. Each unit has its own rate: ``aly_qr`` takes one
 channel group every max(2G + 1, 6) cycles (3.0 cycles per RE at G = 2, 2.08 at G = 12),
-``aly_mmse`` one RE item every two cycles in either mode, a K-best engine
+``aly_mmse`` one RE item every two cycles in either mode and one channel
+group every 6 cycles (3 cycles per RE at G = 2), a K-best engine
 one vector every K/2 cycles, and the read port gives 0.9 beats per cycle
 at 10% wait states. A CP-OFDM carrier of 273 PRB at G = 2 needs 0.826
 beats per cycle, so the memory must hold its wait states below about 17%.

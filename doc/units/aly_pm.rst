@@ -104,8 +104,7 @@ plus 4 · INPUT_CREDIT, registered. LOAD_HIGH is a flop loaded from the load
 by the rule of ``interface.rst``, with the thresholds shifted left by 8.
 
 The observed rot handshake counts an RE when it enters the dispatcher, one
-FIFO stage before it is bound to an engine, which is within the two cycles
-that ``interface.rst`` allows.
+FIFO stage before it is bound to an engine.
 
 Quiesce
 -------

@@ -195,9 +195,11 @@ When symbols are not paced, for example the symbols of a job whose input
 was written before the job started, a symbol waits for the solver only when
 the solve takes longer than both the transform of ``aly_idft``
 (``units/aly_idft.rst``, cycle counts) and the 2M cycles its samples take
-here. This is the case for whitening symbols of at most 48 subcarriers at 2
-layers, 60 at 3 layers and 108 at 4 layers. For these sizes the symbol rate
-is one per solve. Linear and one-layer symbols never wait for the solver,
+here. This is the case for whitening symbols of at most 60 subcarriers at
+3 layers and 108 at 4 layers, and for these sizes the symbol rate is one
+per solve. At 2 layers the next symbol's whitened group reaches ``aly_qr``
+only after the current symbol's last sample has passed the merges, so a
+symbol takes about 92 + 2M + 1 cycles (189 at 48 subcarriers). Linear and one-layer symbols never wait for the solver,
 because the shortest transform is longer than their solve.
 
 Every multiply of the solver splits its operands (up to 38 × 31 bits) into
