@@ -30,6 +30,9 @@ Tb::Tb(VerilatedContext* context, const Options& opts)
       axil(*this),
       mem(*this),
       context_(context) {
+  if (opts.pattern >= 0)
+    pattern_rng.reset(new std::mt19937_64((uint64_t)opts.pattern * 0xD1B54A32D192ED03ull + 29));
+
   // Clock the random state with rst_n high, then drop rst_n. Flops behind
   // the reset synchronizer see a falling reset edge only if it was released,
   // and a gated flop sees no clock edge in reset.
@@ -98,6 +101,7 @@ std::map<std::string, Activity>& activity_reports() {
 
 uint64_t Tb::uniform(uint64_t low, uint64_t high) {
   if (high <= low) return low;
+  if (memory_draws && pattern_rng) return low + (*pattern_rng)() % (high - low + 1);
   return low + rng() % (high - low + 1);
 }
 
@@ -444,6 +448,7 @@ void AxiMemory::check_freed(const char* what, uint32_t beat, uint64_t cycle) {
 }
 
 void AxiMemory::drive(Valy_top* dut) {
+  tb_.memory_draws = true;
   const bool live = !tb_.in_reset();
   arready_ = live && !chance(wait_percent);
   awready_ = live && !chance(wait_percent) &&
@@ -479,6 +484,7 @@ void AxiMemory::drive(Valy_top* dut) {
   dut->m_axi_arready = arready_;
   dut->m_axi_awready = awready_;
   dut->m_axi_wready = wready_;
+  tb_.memory_draws = false;
 }
 
 void AxiMemory::check_burst(const char* channel, uint32_t id,
@@ -548,9 +554,11 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
     tb_.check(reads_.size() < 16, "more than 16 read bursts outstanding");
     for (uint32_t i = 0; i <= dut->m_axi_arlen; ++i)
       check_freed("AR burst beat", dut->m_axi_araddr + 32 * i, cycle);
+    tb_.memory_draws = true;
     reads_.push_back(ReadBurst{
         dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, 0,
         cycle + tb_.uniform(read_latency_min, read_latency_max)});
+    tb_.memory_draws = false;
     for (auto& hook : read_address_hooks)
       hook(dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, cycle);
   }
@@ -613,9 +621,11 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
                      burst.address));
     if (++burst.next == burst.beats) {
       const int resp = write_resp ? write_resp(burst.address) : 0;
+      tb_.memory_draws = true;
       b_queue_.push_back(
           Resp{burst.address, burst.beats, resp,
                cycle + tb_.uniform(b_latency_min, b_latency_max)});
+      tb_.memory_draws = false;
       aw_queue_.pop_front();
     }
   }

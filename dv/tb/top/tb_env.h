@@ -254,6 +254,7 @@ struct Options {
   uint64_t seed = 1;
   uint64_t budget = 2000000;
   int wait_percent = -1;  // overrides a measurement's wait states
+  int64_t pattern = -1;   // seeds the memory timing apart from the test
   bool verbose = false;
 };
 
@@ -265,6 +266,13 @@ class Tb {
   Build build;
   Options options;
   std::mt19937_64 rng;
+
+  // The memory model draws its wait states and latencies from pattern_rng
+  // while memory_draws is set, if +pattern= gave one. Otherwise every draw
+  // comes from rng, as the test's own draws do.
+  std::unique_ptr<std::mt19937_64> pattern_rng;
+  bool memory_draws = false;
+
   uint64_t cycle = 0;
   std::unique_ptr<Valy_top> dut;
   AxilMaster axil;

@@ -107,6 +107,7 @@ void usage() {
   fprintf(stderr,
           "usage: Valy_top +test=NAME [+seed=N] [+budget=CYCLES] "
           "[+wait=PERCENT] [+trace=VCD] [+verilator+rand+reset+2 +verilator+seed+N]\n");
+  fprintf(stderr, "  +pattern=N seeds the memory's wait states and latencies apart from +seed\n");
   for (const auto& test : tests()) fprintf(stderr, "  %s\n", test.first.c_str());
 }
 
@@ -128,6 +129,7 @@ int main(int argc, char** argv) {
     else if (!strncmp(arg, "+seed=", 6)) options.seed = strtoull(arg + 6, nullptr, 0);
     else if (!strncmp(arg, "+budget=", 8)) options.budget = strtoull(arg + 8, nullptr, 0);
     else if (!strncmp(arg, "+wait=", 6)) options.wait_percent = atoi(arg + 6);
+    else if (!strncmp(arg, "+pattern=", 9)) options.pattern = strtoll(arg + 9, nullptr, 0);
   }
   auto test = tests().find(options.test);
   if (test == tests().end()) {
@@ -140,6 +142,8 @@ int main(int argc, char** argv) {
   printf("test %s seed %llu build L%d R%d E%d K%d PRB%d DFTS%d\n", options.test.c_str(),
          (unsigned long long)options.seed, TB_NUM_LAYERS, TB_NUM_ANTENNAS, TB_NUM_ENGINES,
          TB_KBEST_MAX, TB_PRB_LIMIT, TB_DFTS_EN);
+  if (options.pattern >= 0)
+    printf("  memory wait states and latencies from pattern %lld\n", (long long)options.pattern);
   fflush(stdout);
   bool passed = false;
   std::string reason;
