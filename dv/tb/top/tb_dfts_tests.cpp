@@ -4,6 +4,7 @@
 #include <cmath>
 #include <complex>
 #include <deque>
+#include <iterator>
 #include <memory>
 #include <set>
 #include <string>
@@ -665,13 +666,17 @@ class RingPacer {
  public:
   explicit RingPacer(Tb& tb) : tb_(tb) {}
 
-  // Add jobs in ring order. The jobs must outlive the pacer.
-  void add_job(const Job& job, const std::vector<uint64_t>& cycles) {
+  // Add jobs in ring order. The jobs must outlive the pacer. A job's records
+  // are credited in pieces of the given size, the last piece holding the rest.
+  void add_job(const Job& job, const std::vector<uint64_t>& cycles, size_t piece = 1) {
+    const size_t first = records_.size();
     for (size_t i = 0; i < job.paced_records.size(); ++i) {
       const auto& record = job.paced_records[i];
       beats_[record.first & ~31u].push_back(records_.size());
       records_.push_back(Record{cycles[i], record.first, &record.second, false});
     }
+    for (size_t end = first + piece; end < records_.size(); end += piece) piece_ends_.push_back(end);
+    piece_ends_.push_back(records_.size());
   }
 
   void install() {
@@ -700,6 +705,10 @@ class RingPacer {
   void pump(Driver& driver) {
     size_t due = 0;
     while (credited_ + due < records_.size() && records_[credited_ + due].arrived) ++due;
+
+    // hold back the records of a piece that is still on air
+    auto whole = std::upper_bound(piece_ends_.begin(), piece_ends_.end(), credited_ + due);
+    due = whole == piece_ends_.begin() ? 0 : std::max(*std::prev(whole), credited_) - credited_;
     if (due) {
       credited_ += due;
       tb_.axil.wr(ALY_REG_INPUT_CREDIT, (uint32_t)due);
@@ -719,6 +728,7 @@ class RingPacer {
   std::vector<Record> records_;
   std::vector<size_t> order_;
   std::map<uint32_t, std::vector<size_t>> beats_;
+  std::vector<size_t> piece_ends_;
   size_t next_ = 0;
   size_t credited_ = 0;
 };
@@ -868,6 +878,121 @@ void test_dfts_mixed_traffic(Tb& tb) {
                    "DFT-spread worst %llu against %llu",
                    (unsigned long long)worst[0], (unsigned long long)CP_LATENCY_BUDGET,
                    (unsigned long long)worst[1], (unsigned long long)DFTS_LATENCY_BUDGET));
+}
+
+// Target 2 for CP-OFDM symbols that follow an NR DFT-spread symbol at
+// G = 2, with the memory timing of a base station: 10% wait states, read
+// latency 4 to 12 cycles, B latency 2 to 8, ENGINE_MODE 2. One DFT-spread job
+// (1 x 3,240, 64-QAM) and then three CP-OFDM jobs (4 x 3,276, 64-QAM), each
+// one paced symbol at K = 8, are queued before the first record arrives.
+// Each symbol's records arrive evenly over one NR symbol period and are
+// credited in pieces of 32. Every CP-OFDM symbol must have its last LLR
+// acknowledged within 3,000 cycles of its last RE's arrival, and the
+// DFT-spread symbol within 20,000. Run it with +pattern= to vary the memory
+// timing while the jobs stay those of the seed.
+void test_dfts_nr_then_cp_target2(Tb& tb) {
+  start_dfts_test(tb);
+  tb.check(tb.build.layers == 4 && tb.build.engines == 2 && tb.build.kbest_max == 16,
+           "the targets are stated for the large build only");
+  tb.mem.wait_percent = tb.options.wait_percent >= 0 ? tb.options.wait_percent : 10;
+  tb.mem.read_latency_min = 4;
+  tb.mem.read_latency_max = 12;
+  tb.mem.b_latency_min = 2;
+  tb.mem.b_latency_max = 8;
+  Driver driver(tb, 0x08000000u);
+  driver.start();
+
+  // set ENGINE_MODE 2 and keep GATE_EN as it is
+  const uint32_t pm_ctrl = tb.axil.rd(ALY_REG_PM_CTRL);
+  tb.axil.wr(ALY_REG_PM_CTRL, (pm_ctrl & ~3u) | ALY_PM_ENGINES_ALL);
+  Allocator allocator(0x10000000u);
+
+  // write the DFT-spread job and the three CP-OFDM jobs
+  const int cp_symbols = 3;
+  std::vector<Job> jobs;
+  for (int i = 0; i <= cp_symbols; ++i) {
+    JobSpec spec;
+    spec.dfts = i == 0;
+    spec.layers = spec.dfts ? 1 : 4;
+    spec.prb = spec.dfts ? NR_PRB : 273;
+    spec.mod0 = spec.mod1 = ALY_MOD_64QAM;
+    spec.kbest = ALY_KBEST_8;
+    spec.gran = ALY_GRAN_2;
+    spec.symbols = 1;
+    spec.paced = true;
+    spec.tag = (uint16_t)(spec.dfts ? 0xD000 : 0xC000 | (i - 1));
+    Content content = random_content(tb);
+    content.snr_db = 20.0;
+    jobs.push_back(write_job(tb, allocator, spec, content));
+  }
+  tb.note(format("DFT-spread %s, then %d x CP-OFDM %s", describe(jobs[0].spec).c_str(),
+                 cp_symbols, describe(jobs[1].spec).c_str()));
+
+  // queue every job, then schedule one symbol period per job
+  driver.submit(jobs);
+  const uint64_t start = tb.cycle + 200;
+  RingPacer pacer(tb);
+  std::vector<uint32_t> last;
+  std::vector<uint64_t> arrival;
+  for (size_t i = 0; i < jobs.size(); ++i) {
+    std::vector<uint64_t> cycles;
+    air_schedule(cycles, start + i * NR_SYMBOL_CYCLES, NR_SYMBOL_CYCLES,
+                 subcarriers(jobs[i].spec));
+    pacer.add_job(jobs[i], cycles, 32);
+    arrival.push_back(cycles.back());
+    last.push_back(jobs[i].desc[ALY_DESC_LLR_BASE0] + llr_stream_bytes(jobs[i].spec, 0) - 1);
+  }
+  pacer.install();
+  auto watch = watch_bytes(tb, last);
+
+  // run until every record is checked, reporting each symbol as it ends
+  const uint64_t end = start + jobs.size() * NR_SYMBOL_CYCLES + 300000;
+  size_t reported = 0;
+  while (!driver.pending.empty()) {
+    if (tb.cycle > end)
+      tb.fail(format("the jobs did not complete, %zu pending", driver.pending.size()));
+    pacer.pump(driver);
+    while (reported < jobs.size() && watch->cycle[reported]) {
+      tb.note(format("%s: last LLR acknowledged %lld cycles after its last RE",
+                     reported ? format("CP-OFDM symbol %zu", reported - 1).c_str() : "DFT-spread",
+                     (long long)watch->cycle[reported] - (long long)arrival[reported]));
+      ++reported;
+    }
+  }
+  tb.check(driver.checked == (int)jobs.size(),
+           format("%d of %zu records checked against the model", driver.checked, jobs.size()));
+
+  // compare each symbol's latency with the bound of its mode
+  std::vector<uint64_t> latency;
+  for (size_t i = 0; i < jobs.size(); ++i) {
+    tb.check(watch->cycle[i] != 0, format("no B response seen for the last LLR of job %zu", i));
+    latency.push_back(watch->cycle[i] - arrival[i]);
+  }
+  const auto worst = std::max_element(latency.begin() + 1, latency.end());
+  const int worst_symbol = (int)(worst - latency.begin()) - 1;
+  const bool cp_met = *worst <= CP_LATENCY_BUDGET;
+  const bool dfts_met = latency[0] <= DFTS_LATENCY_BUDGET;
+  std::string cp_list;
+  for (size_t i = 1; i < latency.size(); ++i)
+    cp_list += format("%s%llu", i > 1 ? " " : "", (unsigned long long)latency[i]);
+  const std::string pattern =
+      tb.options.pattern >= 0 ? format("pattern %lld", (long long)tb.options.pattern)
+                              : std::string("seed's own pattern");
+  printf("RESULT target 2, NR 1 x 3,240 DFT-spread then CP-OFDM 4 x 3,276, 64-QAM, G = 2, "
+         "%d%% wait states, %s: DFT-spread %llu against %llu (%s); CP-OFDM %s, worst %llu "
+         "(symbol %d) against %llu (%s)\n",
+         tb.mem.wait_percent, pattern.c_str(), (unsigned long long)latency[0],
+         (unsigned long long)DFTS_LATENCY_BUDGET, dfts_met ? "met" : "MISSED", cp_list.c_str(),
+         (unsigned long long)*worst, worst_symbol, (unsigned long long)CP_LATENCY_BUDGET,
+         cp_met ? "met" : "MISSED");
+  fflush(stdout);
+  report(tb, driver);
+  ++tb.checks;
+  if (!cp_met || !dfts_met)
+    tb.fail(format("target 2 missed after a DFT-spread symbol: CP-OFDM worst %llu against "
+                   "%llu, DFT-spread %llu against %llu",
+                   (unsigned long long)*worst, (unsigned long long)CP_LATENCY_BUDGET,
+                   (unsigned long long)latency[0], (unsigned long long)DFTS_LATENCY_BUDGET));
 }
 
 // Target 2 in DFT-spread mode: one paced subframe (LTE-A 4 x 1,200, even

@@ -82,6 +82,7 @@ const std::map<std::string, void (*)(tb::Tb&)>& tests() {
       {"dfts_perf_target2", tb::test_dfts_perf_target2},
       {"dfts_abort_busy", tb::test_dfts_abort_busy},
       {"dfts_reset_quiesce", tb::test_dfts_reset_quiesce},
+      {"dfts_nr_then_cp_target2", tb::test_dfts_nr_then_cp_target2},
       {"job_mixed_random", tb::test_job_mixed_random},
       {"rule_first_handshake", tb::test_rule_first_handshake},
       {"rule_pm_idle_zero", tb::test_rule_pm_idle_zero},

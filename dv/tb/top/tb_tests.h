@@ -101,6 +101,7 @@ void test_dfts_mixed_traffic(Tb& tb);
 void test_dfts_perf_target2(Tb& tb);
 void test_dfts_abort_busy(Tb& tb);
 void test_dfts_reset_quiesce(Tb& tb);
+void test_dfts_nr_then_cp_target2(Tb& tb);
 
 void test_job_mixed_random(Tb& tb);
 
