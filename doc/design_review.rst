@@ -170,3 +170,13 @@ finding without a fix is also listed in ``known_issues.rst``.
      - medium
      - The flow runs on jemalloc, which returns a finished batch's memory and cuts detailed route from 131 to 35.5 minutes. The peak itself is the router's, so units from ``aly_wr`` up are listed with their synthesis and placement figures.
      - ``make pnr`` of ``aly_pm`` and ``aly_cfg`` in both builds (0d1b60a, d8dd71c, eb34009); a heap profile of the large ``aly_cfg`` router
+   * - R29
+     - A linear job of 4 layers at G = 12 with no wait states. ``aly_qr`` reserves an output entry per accepted RE until the dispatcher pops it together with the RE's ``aly_lin`` item, 16 to 19 cycles later. Six entries cover 12 cycles at one RE every 2 cycles, so the RE fork stalls both branches for 3 to 4 cycles every 9 or 10 REs and the job runs at 2.33 cycles per RE against 2.0.
+     - high
+     - The rotation output holds 12 entries, 10 for the round trip and 2 of margin, with the triangles in the RAM wrapper. On the DFT-spread side the ``aly_white`` output FIFOs of 32 entries already cover the join.
+     - perf_rate_linear and perf_rate_kbest on both builds; ``a_reserve_depth``, ``a_reserve_tri`` and ``a_reserve_head`` in every simulation
+   * - R30
+     - A DFT-spread job of one symbol followed by a CP-OFDM job of two symbols. After the DFT-spread job's last symbol the leader sees that job's marker and the CP-OFDM job's next symbol, alternates to the CP-OFDM symbol, and the DFT-spread record waits 2,985 cycles, or until a paced later job is credited.
+     - high
+     - Once a job's last symbol or a cut symbol has ended, the leader decides only that job's marker from the same source, as soon as it reaches the head. A marker already at the head behind its own symbol is taken first.
+     - rule_record_follows_llr seeds 1 to 4; ``a_marker_next`` and ``a_marker_prompt`` in every simulation

@@ -18,13 +18,12 @@ unless a row names another source.
    "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 29,765 cycles, DFT-spread 44,303 (7032aec)"
    "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM 3,762 cycles against 3,000 (7032aec)"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
+   "a marker after an abort at a symbol end", "The segment leader holds a job's turn for its marker only after the job's last symbol or a cut symbol. An aborted job whose stream stops exactly at a symbol end, as every aborted DFT-spread job does, can have its marker wait for one segment of the other mode if the marker is not yet at the head, so its ABORTED record can wait for that segment's input.", 
    "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than the 7 GB of one run and, from the small ``aly_llr`` up, more than a 24 GB machine. The dispatchers were not routed for lack of time, and no unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds and the K-best collector of both builds pass at both corners"
    "small ``aly_rd`` misses setup after placement", "The worst path runs from the read pointer of the RE output FIFO through its read mux to ``rd_re_item``. Registering the item after the FIFO, as ``aly_lin`` does, would remove it.", "−24.7 ps at the slow corner (bf3308f)"
-   "large ``aly_mmse`` misses 333 MHz on one port path", "On 03cb1a3 the path from ``cfg_all_job`` to ``mmse_idft_valid`` misses by 316.7 ps, and every internal path meets with +597.0 ps. Since 907ff99 the route of each output rides in the output FIFO, which removes that path, but the unit has not been synthesized again (a run takes two hours).", "−316.7 ps (03cb1a3)"
-   "reset check of the large ``aly_mmse`` not run", "The Icarus compile of its 1.2-million-cell netlist runs out of memory under 9 GB. It needs the 14 GB limit that ``scripts/netlist.sh`` sets by default.", "no verdict"
    "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and the large build's unit netlists were not made again from the current RTL in one run (a large-build synthesis takes up to three hours per unit).", "small build passes with +752.5 ps (unit netlists of eb34009)"
    "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). No large unit netlists were made on the current RTL.", "small build: 36 of 36 outputs from flops"
-   "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "23 of 24 unit netlists pass the reset check"
+   "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "every unit netlist passes the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
    "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +752.5 ps (eb34009)"
    "CI time on 2 cores not measured on this RTL", "``.ci/run`` of 7032aec took 11 min 3 s on 8 cores. The last 2-core run (7030a4d, 85 min 23 s) came before the -O1 testbench builds, which halve the build time.", "85 min 23 s on 2 cores (7030a4d)"
