@@ -178,5 +178,5 @@ finding without a fix is also listed in ``known_issues.rst``.
    * - R30
      - A DFT-spread job of one symbol followed by a CP-OFDM job of two symbols. After the DFT-spread job's last symbol the leader sees that job's marker and the CP-OFDM job's next symbol, alternates to the CP-OFDM symbol, and the DFT-spread record waits 2,985 cycles, or until a paced later job is credited.
      - high
-     - Once a job's last symbol or a cut symbol has ended, the leader decides only that job's marker from the same source, as soon as it reaches the head. A marker already at the head behind its own symbol is taken first.
+     - Once a job's last symbol or a cut symbol has ended, the leader decides only that job's marker from the same source, as soon as it reaches the head. A marker already at the head behind its own symbol is taken first. A job that an abort stops exactly at a symbol end can still see one segment of the other mode before its marker, but that segment belongs to an older job, whose record comes first, or to an aborted job that carries no data.
      - rule_record_follows_llr seeds 1 to 4; ``a_marker_next`` and ``a_marker_prompt`` in every simulation

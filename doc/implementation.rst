@@ -14,7 +14,7 @@ Every figure in this document names the command that measured it and the
 commit it came from, and it holds for the RTL of that commit. A row whose
 commit is older than the current RTL of its unit gives figures of that
 older RTL. The current RTL of ``aly_rd`` is that of 6ee7e67, of ``aly_qr``
-that of cd4c444, and of ``aly_wr``, ``aly_llr``, ``aly_lin`` and the K-best
+that of 0097651, and of ``aly_wr``, ``aly_llr``, ``aly_lin`` and the K-best
 dispatcher and collector that of 4354a8d.
 
 Synthesis
@@ -248,7 +248,7 @@ large engine).
    "``aly_idft``", "large", "174,775", "43,389", "10,517", 80, 83, "+110.3", "``idft_white_item``", "7316cf3"
    "``aly_white``", "large", "193,438", "24,705", "11,499", 11, 59, "+57.5", "``white_qr_chan_item``", "7316cf3"
    "``aly_mmse``", "large", "1,117,534", "144,217", "37,716", 84, 296, "+24.7", "``rd_mmse_re_item`` to the result FIFO read enable", "2a1873c"
-   "``aly_qr``", "large", "1,095,805", "140,472", "40,799", 71, 276, "+49.8", "``busy``", "db9bba7"
+   "``aly_qr``", "large", "1,023,829", "130,654", "32,032", 80, 236, "+74.4", "``u_rotate`` stage register to ``rd_qr_re_ready``", "0097651"
    "``aly_kb_dispatch``", "large", "24,589", "4,181", "5,149", 2, 0, "+125.6", "``disp_coll_bypass_llr``", "7316cf3"
    "``aly_kb``", "large", "1,132,327", "163,843", "125,930", 66, 176, "+72.1", "``occupancy_q`` to ``busy``", "d1f54d0"
    "``aly_cfg``", "small", "12,479", "2,693", "3,210", 2, 0, "+74.9", "``rst_n`` to ``s_axil_arready``", "7316cf3"
@@ -262,9 +262,9 @@ large engine).
    "``aly_kb_dispatch``", "small", "22,150", "3,814", "4,538", 2, 0, "+105.6", "``qr_disp_item`` to ``qr_disp_ready``", "7316cf3"
    "``aly_kb``", "small", "379,322", "55,047", "40,509", 26, 60, "+52.2", "``gate_open`` to ``disp_kb_ready``", "d1f54d0"
 
-The large ``aly_qr`` row is of the RTL of db9bba7. The large unit has not
-been synthesized from the RTL of cd4c444, whose meta FIFOs and norm
-squarers are smaller. The small ``aly_qr`` of cd4c444 took 21 minutes.
+The large ``aly_qr`` took 71 minutes on three cores and the small one
+11 minutes. The 12-entry rotation output keeps its triangles in the RAM
+wrapper, which places 9 register-file macros in the large build.
 
 The large ``aly_mmse`` keeps each product array of the apply, finish,
 Gram and group inverse stages as its own module (``aly_mmse_products``),
@@ -497,7 +497,7 @@ gives one run. No unit was routed at reduced size.
    "``aly_qr``", "small", "205,050", "+71.4", 92.3, "router past 24 GB"
    "``aly_mmse``", "small", "379,152", "+103.9", 170.6, "router past 24 GB"
    "``aly_kb``", "small", "379,322", "+52.2", 170.7, "router past 24 GB"
-   "``aly_qr``", "large", "1,095,805", "+49.8", 493.1, "router past 24 GB"
+   "``aly_qr``", "large", "1,023,829", "+74.4", 460.7, "router past 24 GB"
    "``aly_kb``", "large", "1,132,327", "+72.1", 509.5, "router past 24 GB"
    "``aly_mmse``", "large", "1,117,534", "+24.7", 502.9, "router past 24 GB"
 

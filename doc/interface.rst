@@ -929,7 +929,7 @@ beats per cycle, so the memory must hold its wait states below about 17%.
    "DFT-spread alone at air rate, LTE-A 4 × 1,200 or NR 1 × 3,240", "yes", "an ``aly_idft`` bank is free again within two symbol periods (``units/aly_idft.rst``)"
    "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except after NR 1 × 3,240 at G = 2", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first"
    "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 2", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "no", "reads in job order"
+   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "yes, in the measured run", "reads stay in job order, but at G = 12 ``aly_qr`` needs 2.08 cycles per RE and leaves room for the DFT-spread items"
    "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and at G = 2 also 110% of ``aly_qr`` and 1.12 beats per cycle of the read port"
 
 The measured latencies are given in ``README.rst``, Measured results.

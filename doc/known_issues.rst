@@ -6,27 +6,28 @@ shown, every feature not built and every known weakness, one row each with
 its reason. Failing tests stay in the suite. ``dv/known_failures.txt``
 names the failing runs, which ``make test``, ``make coverage`` and
 ``make mutants`` report as known failures instead of failing. Figures are
-those of ``make test`` in the ``.ci/run`` of commits 7030a4d and bad7e20
-unless a row names another source.
+those of ``make test`` in the ``.ci/run`` of commit 9caa482 unless a row
+names another source. "Over patterns" means the worst of the test's runs
+on many memory wait-state patterns (``+pattern=N``).
 
 .. csv-table::
    :header: "item", "reason", "best figure"
    :widths: 25, 50, 25
 
-   "``dfts_mixed_traffic`` seed 0 fails: LTE-A 4 × 1,200 DFT-spread and full-band CP-OFDM on air together, G = 2", "Reads and input credit are in job order (design review R19), and the pair needs 0.894 beats per cycle, 99% of the read port at 10% wait states (R24).", "CP-OFDM 10,226 cycles against 3,000, DFT-spread 17,015 (7032aec)"
-   "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 2", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 45,333 cycles, DFT-spread 59,868 (7032aec)"
-   "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 29,765 cycles, DFT-spread 44,303 (7032aec)"
-   "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM 3,762 cycles against 3,000 (7032aec)"
+   "``dfts_mixed_traffic`` seed 0 fails: LTE-A 4 × 1,200 DFT-spread and full-band CP-OFDM on air together, G = 2", "Reads and input credit are in job order (design review R19), and the pair needs 0.894 beats per cycle, 99% of the read port at 10% wait states (R24).", "CP-OFDM up to 10,351 cycles against 3,000 over 50 patterns, in the sixth of the run's six NR symbol periods; the worst grows by about 1,600 cycles a period from the third on. DFT-spread up to 17,184"
+   "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 2", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 28,052 cycles, DFT-spread 38,282"
+   "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 8,429 cycles, DFT-spread 18,656"
+   "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM up to 3,713 cycles against 3,000 over 50 patterns"
+   "``dfts_nr_then_cp_target2`` seeds 0 to 3 fail: three full-band CP-OFDM symbols at G = 2 after an NR 1 × 3,240 DFT-spread symbol, records credited in pieces of 32", "The cause of ``dfts_mixed_traffic`` seed 6 (above). The second CP-OFDM symbol misses on every pattern.", "CP-OFDM up to 3,748 cycles against 3,000 over patterns 0 to 149 of each seed, DFT-spread up to 16,362"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
-   "a marker after an abort at a symbol end", "The segment leader holds a job's turn for its marker only after the job's last symbol or a cut symbol. An aborted job whose stream stops exactly at a symbol end, as every aborted DFT-spread job does, can have its marker wait for one segment of the other mode if the marker is not yet at the head, so its ABORTED record can wait for that segment's input.", 
    "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than the 7 GB of one run and, from the small ``aly_llr`` up, more than a 24 GB machine. The dispatchers were not routed for lack of time, and no unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds and the K-best collector of both builds pass at both corners"
    "small ``aly_rd`` misses setup after placement", "The worst path runs from the read pointer of the RE output FIFO through its read mux to ``rd_re_item``. Registering the item after the FIFO, as ``aly_lin`` does, would remove it.", "−24.7 ps at the slow corner (bf3308f)"
-   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and the large build's unit netlists were not made again from the current RTL in one run (a large-build synthesis takes up to three hours per unit).", "small build passes with +752.5 ps (unit netlists of eb34009)"
-   "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). No large unit netlists were made on the current RTL.", "small build: 36 of 36 outputs from flops"
+   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and six large units were not synthesized again from the current RTL (see synthesis figures of older RTL).", "small build passes with +752.5 ps (unit netlists of eb34009)"
+   "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). Six large units have no netlist of the current RTL.", "small build: 36 of 36 outputs from flops"
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "every unit netlist passes the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
    "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +752.5 ps (eb34009)"
-   "CI time on 2 cores not measured on this RTL", "``.ci/run`` of 7032aec took 11 min 3 s on 8 cores. The last 2-core run (7030a4d, 85 min 23 s) came before the -O1 testbench builds, which halve the build time.", "85 min 23 s on 2 cores (7030a4d)"
+   "CI time on 2 cores not measured on this RTL", "``.ci/run`` of 9caa482 took 13 min 26 s on 8 cores. The last 2-core run (7030a4d, 85 min 23 s) came before the -O1 testbench builds, which halve the build time.", "85 min 23 s on 2 cores (7030a4d)"
    "``make formal`` near its time limit", "Proof times vary with the host. ``kb_seed_list`` and ``kb_level`` have reached the 600 s limit of ``scripts/formal.py``, and a time-out fails the target.", "57 s and 106 s"
    "unbounded write-order proof not closed", "``dv/formal/wr_stream`` passes its base case, but its induction step is undecided after 2,400 s, so it stays outside CI. ``wr_order`` proves the write order to depth 11 and completion to depth 21.", "base case at depth 1"
    "record-after-response proof outside CI", "``dv/formal/wr_record`` passes by k-induction but takes longer than the 600 s limit. It covers the issue stage of ``aly_wr`` with two contexts.", "pass in 1,440 s"
@@ -37,7 +38,7 @@ unless a row names another source.
    "``aly_rd`` clocked while waiting for credit", "It keeps its gate open while it holds a paced job, so its flops and eight macros are clocked on 79.6% of the cycles of ``power_one_third``.", "14.6 mW of 69.7 mW"
    "power replay models", "The gate-level replay is a two-state zero-delay simulator that starts every flop at 0, checked against Icarus on ``aly_pm`` and ``aly_cfg`` over 3,000 cycles only.", "totals agree to 0.01%"
    "multipliers at a duty of 1/6", "The 12 multipliers of the four ``aly_rsqrt`` instances of ``aly_mmse`` and 28 in ``aly_qr`` are not shared, because groups may enter at any spacing of 6 cycles or more, so two steps can ask for a root in one cycle.", 
-   "synthesis figures of older RTL", "Of the units changed since their synthesis rows, the small ``aly_rd``, ``aly_wr`` and ``aly_qr`` were synthesized again and the small ``aly_wr``, ``aly_llr`` and ``aly_lin`` placed again, and each meets 333 MHz. The other rows of ``aly_rd``, ``aly_wr``, ``aly_llr``, ``aly_lin``, ``aly_qr``, ``aly_mmse``, ``aly_kb_collect`` and ``aly_kb_dispatch`` are of the older RTL that ``implementation.rst`` names, because a large-build synthesis takes up to three hours per unit.", 
+   "synthesis figures of older RTL", "The large ``aly_rd``, ``aly_wr``, ``aly_llr``, ``aly_lin``, ``aly_kb_collect`` and ``aly_kb_dispatch`` rows are of the older RTL that ``implementation.rst`` names, because a large-build synthesis takes one to three hours per unit. Each meets 333 MHz on its own RTL.", 
    "flop arrays over 4,096 bits", "The selection state of each K-best level stays in flops, because the top-two selection reads every parent on every cycle.", "12,110 bits per level"
    "``aly_mmse`` FIFOs in the large build", "The column, result and ginv FIFOs use 10 to 13 of each 32-word register file's rows, and their words already hold every lane, so packing cannot help.", "84 macros"
    "write-channel input paths", "``m_axi_wready`` and ``m_axi_awready`` feed ``aly_wr`` control logic directly, with no skid buffer.", 

@@ -730,7 +730,7 @@ tasks, one proof per job slot, each under ``ulimit -v`` of 4 GB and a
 A folder that holds an ``OUTSIDE_CI`` file is skipped, and the runner
 prints the reason in the file.
 
-.. csv-table:: Proofs of ``make formal``, all passed in the ``.ci/run`` of commits bad7e20 and bf3308f, run time of a single run of each on bad7e20
+.. csv-table:: Proofs of ``make formal``, all passed in the ``.ci/run`` of commits bad7e20, bf3308f and 9caa482, run time of a single run of each on bad7e20
    :header: "property", "harness and task", "sizes", "engine", "depth", "run time"
 
    "every LLR byte is written once, after it entered, with its own value, never after the byte that follows it (``a_stream_order``, ``a_stream_entered``)", "``wr_order``, ``writes``", "``aly_wr``, 2 layers, real widths", "smtbmc yices", "bounded, depth 11", "128 s"
@@ -792,7 +792,7 @@ row whose test is ``proof`` is proved equivalent by
 ``dv/mutants/proofs/prove.sh`` on every run. A waived survivor is listed
 with its reason in ``dv/mutants/waived.tsv``.
 
-.. csv-table:: Mutants of ``dv/mutants/table.tsv``, ``make mutants``, ``.ci/run`` of commits bad7e20 and bf3308f, with the same verdicts (26 killed, 3 proved equivalent, 1 waived)
+.. csv-table:: Mutants of ``dv/mutants/table.tsv``, ``make mutants``, ``.ci/run`` of commits bad7e20, bf3308f and 9caa482, with the same verdicts (26 killed, 3 proved equivalent, 1 waived)
    :header: "id", "unit", "kind", "file", "test", "result"
 
    "M01", "``aly_cfg``", "control", "``rtl/cfg/aly_cfg_port.sv``", "``top small job_invalid 1``", "killed"
@@ -845,20 +845,20 @@ Results
 -------
 
 The target, ``dfts_mixed_traffic``, coverage, proof and mutant figures
-below are from the ``.ci/run`` of commit 7032aec, whose RTL is that of the
+below are from the ``.ci/run`` of commit 9caa482, whose RTL is that of the
 release. The figures of the rule and outcome tests are from the runs of
 commits 7030a4d and bad7e20 unless a row names another run. Every run
 passed except the listed known failures (``dfts_mixed_traffic`` seeds 0, 2,
-3 and 6), and the LLRs and records of those runs matched the model as
-well.
+3 and 6, ``dfts_nr_then_cp_target2`` seeds 0 to 3), and the LLRs and
+records of those runs matched the model as well.
 
 .. csv-table:: Target figures, ``make test``
    :header: "figure", "test", "requirement", "measured"
 
-   "target 1, K = 8, one engine, 20% wait states, G = 2 to 12", "``perf_target1_k8`` seeds 0 to 3", "166,500 cycles", "158,328 to 158,339 cycles"
-   "target 1, K = 16, both engines, G = 2", "``perf_target1_k16``", "166,500 cycles", "158,041 cycles"
-   "target 1, K = 16, load-driven engine count, G = 2", "``perf_target1_k16_auto``", "166,500 cycles", "160,086 cycles"
-   "target 2, CP-OFDM, 10% wait states", "``perf_target2`` seeds 0 and 1", "3,000 cycles", "375 (G = 2) and 342 (G = 12) cycles worst"
+   "target 1, K = 8, one engine, 20% wait states, G = 2 to 12", "``perf_target1_k8`` seeds 0 to 3", "166,500 cycles", "157,967 to 158,012 cycles"
+   "target 1, K = 16, both engines, G = 2", "``perf_target1_k16``", "166,500 cycles", "158,035 cycles"
+   "target 1, K = 16, load-driven engine count, G = 2", "``perf_target1_k16_auto``", "166,500 cycles", "160,083 cycles"
+   "target 2, CP-OFDM, 10% wait states", "``perf_target2`` seeds 0 and 1", "3,000 cycles", "365 (G = 2) and 343 (G = 12) cycles worst"
    "target 2, DFT-spread, air rate", "``dfts_perf_target2``, ``perf_target2_dfts``", "20,000 cycles", "8,921 (LTE-A 4 × 1,200) and 9,977 (NR 1 × 3,240) cycles worst"
    "target 4, enable activity at one-third load", "``perf_target4`` seeds 0 to 3", "40% per unit", "table below"
 
@@ -866,30 +866,37 @@ well.
    :header: "unit", "flop bits counted", "seed 0 (CP-OFDM, G = 2)", "seed 1 (CP-OFDM, G = 12)", "seed 2 (DFT-spread, G = 2)", "seed 3 (DFT-spread, G = 12)", "limit"
 
    "K-best engines together", "267,288", "3.8%", "3.8%", "3.8%", "3.8%", "40%"
-   "``aly_qr``", "33,968", "10.7%", "2.7%", "1.1%", "1.1%", "40%"
+   "``aly_qr``", "32,734", "11.0%", "2.7%", "1.0%", "1.0%", "40%"
    "``aly_idft``", "12,072", "0.0%", "0.0%", "27.0%", "27.0%", "40%"
 
 At one-third load the credited load stays below the reset HIGH threshold,
 so ENGINE_MODE 0 feeds one engine and the other stays gated.
 
-.. csv-table:: ``dfts_mixed_traffic``, worst latency in cycles, ``make test`` (``.ci/run`` of commit 7032aec)
+.. csv-table:: ``dfts_mixed_traffic``, worst latency in cycles, ``make test`` (``.ci/run`` of commit 9caa482)
    :header: "seed", "traffic", "CP-OFDM worst (limit 3,000)", "DFT-spread worst (limit 20,000)", "result"
 
-   0, "together, LTE-A 4 × 1,200, G = 2", "10,226", "17,015", "fails, known issue"
-   1, "together, LTE-A 4 × 1,200, G = 12", "2,222", "10,659", "pass"
-   2, "together, NR 1 × 3,240, G = 2", "45,333", "59,868", "fails, known issue"
-   3, "together, NR 1 × 3,240, G = 12", "29,765", "44,303", "fails, known issue"
-   4, "after a DFT-spread symbol, LTE-A, G = 2", "2,035", "14,744", "pass"
-   5, "after a DFT-spread symbol, LTE-A, G = 12", 365, "14,726", "pass"
-   6, "after a DFT-spread symbol, NR 1 × 3,240, G = 2", "3,762", "16,308", "fails, known issue"
-   7, "after a DFT-spread symbol, NR 1 × 3,240, G = 12", 600, "16,304", "pass"
+   0, "together, LTE-A 4 × 1,200, G = 2", "10,180", "17,023", "fails, known issue"
+   1, "together, LTE-A 4 × 1,200, G = 12", "1,401", "9,925", "pass"
+   2, "together, NR 1 × 3,240, G = 2", "28,052", "38,282", "fails, known issue"
+   3, "together, NR 1 × 3,240, G = 12", "8,429", "18,656", "fails, known issue"
+   4, "after a DFT-spread symbol, LTE-A, G = 2", "2,049", "14,826", "pass"
+   5, "after a DFT-spread symbol, LTE-A, G = 12", 366, "14,829", "pass"
+   6, "after a DFT-spread symbol, NR 1 × 3,240, G = 2", "3,677", "16,298", "fails, known issue"
+   7, "after a DFT-spread symbol, NR 1 × 3,240, G = 12", 364, "16,298", "pass"
 
 Seeds 0 to 3 run a full-band NR CP-OFDM carrier beside a DFT-spread carrier
 whose symbols overlap, one job per symbol in the order the symbols end.
 Seeds 0, 2 and 3 fail because reads and input credit are in job order
 (R19) and the load exceeds the rate of ``aly_mmse``, ``aly_qr`` or the read
-port (R21, R24). Seed 6 misses by 762 cycles, the CP-OFDM symbol right
+port (R21, R24). Seed 6 misses by 677 cycles, the CP-OFDM symbol right
 after an NR 1 × 3,240 DFT-spread symbol at G = 2.
+
+.. csv-table:: Worst latency over memory wait-state patterns, the same tests with ``+pattern=N``, RTL of 9caa482
+   :header: "test", "patterns", "CP-OFDM worst (limit 3,000)", "DFT-spread worst (limit 20,000)"
+
+   "``dfts_mixed_traffic`` seed 0", "0 to 49", "10,351 (sixth NR symbol period; 5,525, 7,217 and 8,662 in the third to fifth)", "17,184"
+   "``dfts_mixed_traffic`` seed 6", "0 to 49", "3,713", "16,315"
+   "``dfts_nr_then_cp_target2`` seeds 0 to 3", "0 to 149 of each seed", "3,748", "16,362"
 
 .. csv-table::
    :header: "figure", "measured"
@@ -925,22 +932,22 @@ after an NR 1 × 3,240 DFT-spread symbol at G = 2.
    "``rule_ring_tail_wrap``", "tail writes accepted, refused and leaving the ring full, jobs run", "13, 42, 41, 306 and 32, 65, 31, 359", "38, 66, 24, 379 and 26, 65, 42, 338"
    "``rule_quiesce_waits``", "rounds with the quiesce held when the reopen was asked for, PM_STATUS reads while it was held", "6 of 6, 1,599 and 6 of 6, 1,607", "not run"
 
-.. csv-table:: Code coverage, ``make coverage``, ``.ci/run`` of commit 7032aec (184 large, 134 small and 147 unit runs)
+.. csv-table:: Code coverage, ``make coverage``, ``.ci/run`` of commit 9caa482 (196 large, 143 small and 147 unit runs)
    :header: "folder", "lines", "branches"
 
    "``cfg``", "357 of 357, 100.0%", "170 of 170, 100.0%"
-   "``common``", "132 of 132, 100.0%", "106 of 106, 100.0%"
+   "``common``", "137 of 137, 100.0%", "106 of 106, 100.0%"
    "``idft``", "707 of 711, 99.4%", "283 of 285, 99.3%"
    "``kb``", "807 of 838, 96.3%", "282 of 295, 95.6%"
    "``lin``", "193 of 201, 96.0%", "73 of 79, 92.4%"
    "``llr``", "245 of 269, 91.1%", "112 of 132, 84.8%"
    "``mmse``", "998 of 1,035, 96.4%", "319 of 342, 93.3%"
    "``pm``", "151 of 151, 100.0%", "88 of 88, 100.0%"
-   "``qr``", "819 of 825, 99.3%", "347 of 356, 97.5%"
+   "``qr``", "831 of 837, 99.3%", "347 of 356, 97.5%"
    "``rd``", "557 of 569, 97.9%", "265 of 274, 96.7%"
    "``white``", "835 of 871, 95.9%", "323 of 349, 92.6%"
    "``wr``", "338 of 338, 100.0%", "163 of 163, 100.0%"
-   "total", "6,139 of 6,297, 97.5%", "2,531 of 2,639, 95.9%"
+   "total", "6,156 of 6,314, 97.5%", "2,531 of 2,639, 95.9%"
 
 All 41 cover points were hit.
 Failing runs write no coverage, so the known failures are not counted.
@@ -956,6 +963,7 @@ pinned by ``taskset``.
 .. csv-table:: ``.ci/run``
    :header: "commit", "cores", "total", "make test", "lint and elab (beside test)", "coverage", "formal", "mutants", "result"
 
+   "9caa482", 8, "13 min 26 s", "491 s", "150 s", "1 s", "170 s", "135 s", "pass"
    "bf3308f", 8, "12 min 15 s", "400 s", "112 s", "1 s", "179 s", "151 s", "pass"
    "7032aec", 8, "11 min 3 s", "384 s", "109 s", "1 s", "150 s", "125 s", "one test failed on a testbench fault, fixed in 51b053d"
    "7030a4d", 2, "85 min 23 s", "3,796 s (465 jobs, 7,200 processor s)", "272 s", "3 s", "269 s", "1,045 s (2,042 processor s)", "pass"
