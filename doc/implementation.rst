@@ -192,14 +192,16 @@ You can run it on the netlists of earlier folders:
 
    scripts/boundary.py small build/syn/small/boundary build/syn/small
 
-.. csv-table:: Boundary check (``scripts/boundary.py``), unit netlists of eb34009, scripts of d4d28fd
+.. csv-table:: Boundary check (``scripts/boundary.py``), unit netlists of 94657bb
    :header: "build", "endpoints", "worst slack (ps)", "worst path", "top inputs (ps)", "top outputs (ps)", "result"
 
-   "small", "7,507 (174 driven by constants)", "+752.5", "``aly_rd`` ``rd_re_item[306]`` to ``aly_qr`` ``rd_qr_re_item[306]`` (379.7 ps in ``aly_rd``, 1,767.8 ps in ``aly_qr``)", "+1,282.9", "+262.0", "pass"
+   "small", "7,964 (454 driven by constants)", "+725.7", "``aly_rd`` ``rd_re_item[306]`` to ``aly_qr`` ``rd_qr_re_item[306]`` (373.0 ps in ``aly_rd``, 1,801.3 ps in ``aly_qr``)", "+1,282.9", "+341.7", "pass"
    "large", "not run", , , , , "no large unit netlists of this RTL"
 
-The glue of ``aly_top`` is 3,374 cells (355 µm²) and that of
-``aly_top_small`` 49 cells (5 µm²), both of d1f54d0.
+The glue of ``aly_top`` is 3,526 cells (367 µm²) and that of
+``aly_top_small`` 49 cells (5 µm²), both of 94657bb. The glue of
+``aly_top`` is not timed, because the boundary check of the large build
+needs every unit's netlist.
 
 Output check
 ~~~~~~~~~~~~
@@ -217,13 +219,12 @@ earlier netlists:
 
 On the small build the check passes: all 36 outputs of ``aly_top_small``
 come from flops or constants, and the three ``s_axil`` READY outputs pass
-one AND with ``rst_n``. The netlists of ``aly_rd`` and ``aly_wr`` were
-those of 68836af and those of ``aly_cfg`` and ``aly_pm``, whose RTL did
-not change after it, those of eb34009. The large build was not checked.
+one AND with ``rst_n``, in the unit netlists of 94657bb. The large build
+was not checked.
 
 .. code-block:: sh
 
-   scripts/output_flops.py small <out> <eb34009 work> <68836af work>
+   scripts/output_flops.py small <out> <work>
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -251,16 +252,16 @@ large engine).
    "``aly_qr``", "large", "1,023,829", "130,654", "32,032", 80, 236, "+74.4", "``u_rotate`` stage register to ``rd_qr_re_ready``", "0097651"
    "``aly_kb_dispatch``", "large", "24,589", "4,181", "5,149", 2, 0, "+125.6", "``disp_coll_bypass_llr``", "7316cf3"
    "``aly_kb``", "large", "1,132,327", "163,843", "125,930", 66, 176, "+72.1", "``occupancy_q`` to ``busy``", "d1f54d0"
-   "``aly_cfg``", "small", "12,479", "2,693", "3,210", 2, 0, "+74.9", "``rst_n`` to ``s_axil_arready``", "7316cf3"
-   "``aly_pm``", "small", "5,010", 635, 458, 0, 1, "+87.2", "``unit_gate_open``", "7316cf3"
-   "``aly_rd``", "small", "86,421", "12,602", "6,246", 8, 26, "+111.9", "``u_re.u_out`` read pointer to ``rd_re_item``", "68836af"
-   "``aly_wr``", "small", "31,740", "5,124", "4,593", 12, 2, "+373.6", "``wr_cfg_done_valid``", "68836af"
-   "``aly_llr``", "small", "60,669", "7,607", "5,507", 0, 16, "+77.5", "``llr_wr_ready`` to ``array_llr_ready``", "7316cf3"
-   "``aly_lin``", "small", "85,337", "10,563", "4,908", 0, 36, "+68.7", "``lin_disp_item``", "7316cf3"
-   "``aly_mmse``", "small", "379,152", "47,798", "15,409", 14, 104, "+103.9", "``rd_mmse_chan_item`` to ``rd_mmse_chan_ready``", "7316cf3"
-   "``aly_qr``", "small", "205,050", "29,429", "10,254", 53, 46, "+71.4", "``u_head_fifo`` read pointer to ``qr_disp_item``", "0097651"
-   "``aly_kb_dispatch``", "small", "22,150", "3,814", "4,538", 2, 0, "+105.6", "``qr_disp_item`` to ``qr_disp_ready``", "7316cf3"
-   "``aly_kb``", "small", "379,322", "55,047", "40,509", 26, 60, "+52.2", "``gate_open`` to ``disp_kb_ready``", "d1f54d0"
+   "``aly_cfg``", "small", "12,479", "2,693", "3,210", 2, 0, "+74.9", "``rst_n`` to ``s_axil_arready``", "94657bb"
+   "``aly_pm``", "small", "5,010", 635, 458, 0, 1, "+87.2", "``unit_gate_open``", "94657bb"
+   "``aly_rd``", "small", "86,421", "12,602", "6,246", 8, 26, "+111.9", "``u_re.u_out`` read pointer to ``rd_re_item``", "94657bb"
+   "``aly_wr``", "small", "31,740", "5,124", "4,593", 12, 2, "+373.6", "``wr_cfg_done_valid``", "94657bb"
+   "``aly_llr``", "small", "70,973", "9,020", "7,651", 0, 16, "+387.8", "``llr_wr_valid``", "94657bb"
+   "``aly_lin``", "small", "88,960", "11,053", "5,569", 0, 36, "+398.5", "``lin_disp_valid``", "94657bb"
+   "``aly_mmse``", "small", "355,513", "45,011", "14,988", 14, 96, "+85.6", "``u_out_fifo`` read pointer to ``mmse_lin_valid``", "94657bb"
+   "``aly_qr``", "small", "205,050", "29,429", "10,254", 53, 46, "+71.4", "``u_head_fifo`` read pointer to ``qr_disp_item``", "94657bb"
+   "``aly_kb_dispatch``", "small", "30,218", "4,844", "5,727", 2, 0, "+125.6", "``u_bypass`` read pointer to ``disp_coll_bypass_llr``", "94657bb"
+   "``aly_kb``", "small", "379,322", "55,047", "40,509", 26, 60, "+52.2", "``occupancy_q`` to ``busy``", "94657bb"
 
 The large ``aly_qr`` took 71 minutes on three cores and the small one
 11 minutes. The 12-entry rotation output keeps its triangles in the RAM
@@ -482,12 +483,12 @@ gives one run. No unit was routed at reduced size.
 .. csv-table:: Units not routed, best figure from synthesis (slow corner, ideal clocks), router estimate at 0.45 MB per cell
    :header: "unit", "build", "cells", "synthesis slack (ps)", "router estimate (GB)", "reason"
 
-   "``aly_kb_dispatch``", "small", "22,150", "+105.6", 10.0, "router past the 7,000,000 kB of one run"
+   "``aly_kb_dispatch``", "small", "30,218", "+125.6", 13.6, "router past the 7,000,000 kB of one run"
    "``aly_kb_dispatch``", "large", "24,589", "+125.6", 11.1, "router past the 7,000,000 kB of one run"
    "``aly_wr``", "large", "31,363", "+71.8", 14.1, "router past the 7,000,000 kB of one run"
    "``aly_wr``", "small", "31,740", "+373.6 (placed: +281.3)", 14.3, "router past the 7,000,000 kB of one run"
-   "``aly_llr``", "small", "60,669", "+77.5 (placed: +242.5)", 27.3, "router past 24 GB"
-   "``aly_lin``", "small", "85,337", "+68.7 (placed: +311.7)", 38.4, "router past 24 GB"
+   "``aly_llr``", "small", "70,973", "+387.8 (placed: +242.5)", 31.9, "router past 24 GB"
+   "``aly_lin``", "small", "88,960", "+398.5 (placed: +311.7)", 40.0, "router past 24 GB"
    "``aly_rd``", "small", "86,421", "+111.9", 38.9, "router past 24 GB"
    "``aly_llr``", "large", "105,547", "+77.5", 47.5, "router past 24 GB"
    "``aly_rd``", "large", "135,134", "+74.5", 60.8, "router past 24 GB"
@@ -495,7 +496,7 @@ gives one run. No unit was routed at reduced size.
    "``aly_idft``", "large", "174,775", "+110.3", 78.6, "router past 24 GB"
    "``aly_white``", "large", "193,438", "+57.5", 87.0, "router past 24 GB"
    "``aly_qr``", "small", "205,050", "+71.4", 92.3, "router past 24 GB"
-   "``aly_mmse``", "small", "379,152", "+103.9", 170.6, "router past 24 GB"
+   "``aly_mmse``", "small", "355,513", "+85.6", 160.0, "router past 24 GB"
    "``aly_kb``", "small", "379,322", "+52.2", 170.7, "router past 24 GB"
    "``aly_qr``", "large", "1,023,829", "+74.4", 460.7, "router past 24 GB"
    "``aly_kb``", "large", "1,132,327", "+72.1", 509.5, "router past 24 GB"

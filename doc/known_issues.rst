@@ -22,11 +22,11 @@ on many memory wait-state patterns (``+pattern=N``).
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
    "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than the 7 GB of one run and, from the small ``aly_llr`` up, more than a 24 GB machine. The dispatchers were not routed for lack of time, and no unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds and the K-best collector of both builds pass at both corners"
    "small ``aly_rd`` misses setup after placement", "The worst path runs from the read pointer of the RE output FIFO through its read mux to ``rd_re_item``. Registering the item after the FIFO, as ``aly_lin`` does, would remove it.", "−24.7 ps at the slow corner (bf3308f)"
-   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and six large units were not synthesized again from the current RTL (see synthesis figures of older RTL).", "small build passes with +752.5 ps (unit netlists of eb34009)"
-   "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 68836af and eb34009). Six large units have no netlist of the current RTL.", "small build: 36 of 36 outputs from flops"
+   "large build boundary check not run", "The OpenSTA check needs a netlist and timing model of every unit, and six large units were not synthesized again from the current RTL (see synthesis figures of older RTL).", "small build passes with +725.7 ps (unit netlists of 94657bb)"
+   "output check of the large build not run", "``make outputs`` passes on the small build (unit netlists of 94657bb). Six large units have no netlist of the current RTL.", "small build: 36 of 36 outputs from flops"
    "no top-level test on a netlist", "The design is synthesized unit by unit, never as one netlist. Each unit netlist passes the reset check instead.", "every unit netlist passes the reset check"
    "glue of ``aly_top`` not placed, clock tree of ``aly_top`` not built", "Units are routed on their own. Each is timed with its port delays referred to its own median register, which assumes equal insertion delay in every unit, and the skew of the gated clocks (``unit_clk``) is in no run.", "insertion delay 161.4 to 176.9 ps in the large ``aly_pm``"
-   "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +752.5 ps (eb34009)"
+   "boundary check before placement", "OpenSTA times the glue with slow-corner unit models and ideal clocks, every unit clocked from the root clock. Wires are covered only by the 100 ps allowance, gated-clock skew is not timed, paths through the units' ``rst_n`` pins are left out and hold is not checked.", "small build worst slack +725.7 ps (94657bb)"
    "CI time on 2 cores not measured on this RTL", "``.ci/run`` of 9caa482 took 13 min 26 s on 8 cores. The last 2-core run (7030a4d, 85 min 23 s) came before the -O1 testbench builds, which halve the build time.", "85 min 23 s on 2 cores (7030a4d)"
    "``make formal`` near its time limit", "Proof times vary with the host. ``kb_seed_list`` and ``kb_level`` have reached the 600 s limit of ``scripts/formal.py``, and a time-out fails the target.", "57 s and 106 s"
    "unbounded write-order proof not closed", "``dv/formal/wr_stream`` passes its base case, but its induction step is undecided after 2,400 s, so it stays outside CI. ``wr_order`` proves the write order to depth 11 and completion to depth 21.", "base case at depth 1"
