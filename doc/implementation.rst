@@ -381,7 +381,7 @@ memory per cell.
    :header: "build", "units passed", "not checked", "largest check"
 
    "large", "13 of 13", "none", "``aly_mmse``, 1,117,534 cells, 140 s, 11.20 GB (2a1873c); ``aly_kb``, 1,132,327 cells, 832 s, 10.89 GB"
-   "small", "11 of 11", "none", "``aly_kb``, 379,322 cells, 119 s, 3.67 GB"
+   "small", "11 of 11", "none", "``aly_kb``, 379,322 cells, 50 s, 3.68 GB (94657bb)"
 
 With ``rst_n`` held high the check fails on the large ``aly_pm``,
 ``aly_cfg`` and ``aly_wr``, as it must. The netlist of ``aly_top`` is not
