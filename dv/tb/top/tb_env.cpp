@@ -101,8 +101,13 @@ std::map<std::string, Activity>& activity_reports() {
 
 uint64_t Tb::uniform(uint64_t low, uint64_t high) {
   if (high <= low) return low;
-  if (memory_draws && pattern_rng) return low + (*pattern_rng)() % (high - low + 1);
   return low + rng() % (high - low + 1);
+}
+
+uint64_t Tb::memory_uniform(uint64_t low, uint64_t high) {
+  if (!pattern_rng) return uniform(low, high);
+  if (high <= low) return low;
+  return low + (*pattern_rng)() % (high - low + 1);
 }
 
 void Tb::fail(const std::string& message) {
@@ -401,7 +406,7 @@ int AxiMemory::write_count(uint32_t address) const {
   return 0;
 }
 
-bool AxiMemory::chance(int percent) { return tb_.chance(percent); }
+bool AxiMemory::chance(int percent) { return (int)tb_.memory_uniform(0, 99) < percent; }
 
 // ---------------------------------------------------------------- freed input
 
@@ -448,7 +453,6 @@ void AxiMemory::check_freed(const char* what, uint32_t beat, uint64_t cycle) {
 }
 
 void AxiMemory::drive(Valy_top* dut) {
-  tb_.memory_draws = true;
   const bool live = !tb_.in_reset();
   arready_ = live && !chance(wait_percent);
   awready_ = live && !chance(wait_percent) &&
@@ -484,7 +488,6 @@ void AxiMemory::drive(Valy_top* dut) {
   dut->m_axi_arready = arready_;
   dut->m_axi_awready = awready_;
   dut->m_axi_wready = wready_;
-  tb_.memory_draws = false;
 }
 
 void AxiMemory::check_burst(const char* channel, uint32_t id,
@@ -554,12 +557,10 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
     tb_.check(reads_.size() < 16, "more than 16 read bursts outstanding");
     for (uint32_t i = 0; i <= dut->m_axi_arlen; ++i)
       check_freed("AR burst beat", dut->m_axi_araddr + 32 * i, cycle);
-    tb_.memory_draws = true;
-    reads_.push_back(ReadBurst{
+      reads_.push_back(ReadBurst{
         dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, 0,
-        cycle + tb_.uniform(read_latency_min, read_latency_max)});
-    tb_.memory_draws = false;
-    for (auto& hook : read_address_hooks)
+        cycle + tb_.memory_uniform(read_latency_min, read_latency_max)});
+      for (auto& hook : read_address_hooks)
       hook(dut->m_axi_araddr, (int)dut->m_axi_arlen + 1, cycle);
   }
 
@@ -621,12 +622,10 @@ void AxiMemory::sample(Valy_top* dut, uint64_t cycle, bool checks_on) {
                      burst.address));
     if (++burst.next == burst.beats) {
       const int resp = write_resp ? write_resp(burst.address) : 0;
-      tb_.memory_draws = true;
-      b_queue_.push_back(
+          b_queue_.push_back(
           Resp{burst.address, burst.beats, resp,
-               cycle + tb_.uniform(b_latency_min, b_latency_max)});
-      tb_.memory_draws = false;
-      aw_queue_.pop_front();
+               cycle + tb_.memory_uniform(b_latency_min, b_latency_max)});
+          aw_queue_.pop_front();
     }
   }
 

@@ -267,11 +267,10 @@ class Tb {
   Options options;
   std::mt19937_64 rng;
 
-  // The memory model draws its wait states and latencies from pattern_rng
-  // while memory_draws is set, if +pattern= gave one. Otherwise every draw
-  // comes from rng, as the test's own draws do.
+  // The memory model draws its wait states and latencies through
+  // memory_uniform, from pattern_rng if +pattern= gave one. Otherwise they
+  // come from rng, as the test's own draws do.
   std::unique_ptr<std::mt19937_64> pattern_rng;
-  bool memory_draws = false;
 
   uint64_t cycle = 0;
   std::unique_ptr<Valy_top> dut;
@@ -304,6 +303,7 @@ class Tb {
   void note(const std::string& message);
 
   uint64_t uniform(uint64_t low, uint64_t high);
+  uint64_t memory_uniform(uint64_t low, uint64_t high);
   bool chance(int percent) { return (int)uniform(0, 99) < percent; }
 
   // run until predicate holds or the limit is reached
