@@ -131,7 +131,7 @@ finding without a fix is also listed in ``known_issues.rst``.
      - None. The wait is bounded by one CP-OFDM segment, stated in ``microarchitecture.rst`` and asserted by ``a_b_wait_bound``. Ending a segment at a channel group needs a change in aly_qr, which takes channel groups ahead of their REs into one group-result FIFO: a second group-result FIFO, so that the groups from aly_rd and those from aly_white fill one FIFO each in the order of their own source, and an RE takes its result from the FIFO of its source. The chan merge in front of aly_qr would then go, and the leader could end a CP-OFDM segment after any channel group with its REs. The abort rules of aly_qr (a group counts as present once its last column is in) would apply per FIFO. ``known_issues.rst`` lists the miss.
      - ``a_b_wait_bound`` in every large-build simulation; dfts_mixed_traffic fails when a DFT-spread symbol's last LLR comes more than 20,000 cycles after its last RE
    * - R21
-     - A budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier that counts engine cycles only misses ``aly_qr``. At G = 2 aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and the read port 1.12 beats per cycle.
+     - A budget for NR 1 × 3,240 beside a full-band CP-OFDM carrier that counts engine cycles only misses ``aly_qr``. With the CP-OFDM carrier at G = 2, aly_qr needs 9,828 + 3,240 = 13,068 cycles per 11,893-cycle symbol, and with the NR carrier at G = 12 the read port needs 1.12 beats per cycle.
      - high
      - The budget in ``microarchitecture.rst`` uses aly_qr's rate per G and gives the load of each combination. NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2 is beyond the block and is listed in ``known_issues.rst``.
      - dfts_mixed_traffic seed 2 (NR 1 × 3,240 beside a full-band CP-OFDM carrier at G = 2); the load figures are computed from the measured qr_throughput and idft_cycles rates
@@ -146,7 +146,7 @@ finding without a fix is also listed in ``known_issues.rst``.
      - ``interface.rst`` gives no such advice and states that a record waits at most until every older job's record has been issued.
      - ``a_record_order`` in every simulation, and the record order checks of the top-level tests
    * - R24
-     - A load budget that counts ``aly_qr`` and the read port at G = 2 only misses two limits. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
+     - A load budget that counts ``aly_qr`` and the read port at G = 2 only misses two limits. ``aly_mmse`` takes one RE item every two cycles for either mode, and a full-band NR CP-OFDM carrier with NR 1 × 3,240 DFT-spread needs 0.275 + 0.272 = 0.548 items per cycle, 110% of it at any G. LTE-A 4 × 1,200 at G = 12 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait states, so the backlog of a DFT-spread segment is never worked off.
      - high
      - None. Both cases are beyond the block. ``microarchitecture.rst`` (Mixed traffic) gives both loads, and ``known_issues.rst`` lists them.
      - dfts_mixed_traffic seeds 0, 2 and 3

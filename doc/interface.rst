@@ -927,10 +927,10 @@ beats per cycle, so the memory must hold its wait states below about 17%.
    "CP-OFDM alone, up to 273 PRB, 4 layers, 256-QAM, K = 8 on one engine, 20% wait states", "yes, a full slot in under 166,500 cycles", "the engine takes 4 cycles per RE, 157,248 cycles for 12 symbols of 273 PRB"
    "CP-OFDM alone at air rate, both engines, K = 8, 10% wait states", "yes", "at G = 2 ``aly_qr`` needs 9,828 of the 11,893 cycles of a symbol and the read port 0.826 of its 0.9 beats per cycle"
    "DFT-spread alone at air rate, LTE-A 4 × 1,200 or NR 1 × 3,240", "yes", "an ``aly_idft`` bank is free again within two symbol periods (``units/aly_idft.rst``)"
-   "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except after NR 1 × 3,240 at G = 2", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 2", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port"
-   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, G = 12", "yes, in the measured run", "reads stay in job order, but at G = 12 ``aly_qr`` needs 2.08 cycles per RE and leaves room for the DFT-spread items"
-   "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and at G = 2 also 110% of ``aly_qr`` and 1.12 beats per cycle of the read port"
+   "one DFT-spread symbol, then full-band CP-OFDM symbols that start after it ends", "yes, except CP-OFDM at G = 2 after NR 1 × 3,240 (measured with the NR symbol at G = 2 and at G = 12)", "``aly_qr`` needs 3 cycles per RE at G = 2 and the DFT-spread items pass first"
+   "full-band NR CP-OFDM at G = 2 and LTE-A 4 × 1,200 DFT-spread at G = 12 on air together", "no", "reads in job order, and 0.894 beats per cycle, 99% of the read port (0.977 with the LTE-A carrier at G = 2 too)"
+   "full-band NR CP-OFDM and LTE-A 4 × 1,200 DFT-spread on air together, both at G = 12", "yes, in the measured run", "reads stay in job order, but at G = 12 ``aly_qr`` needs 2.08 cycles per RE and leaves room for the DFT-spread items"
+   "full-band NR CP-OFDM and NR 1 × 3,240 DFT-spread on air together", "no, the backlog grows every symbol", "110% of ``aly_mmse`` at any G, and with CP-OFDM at G = 2 also 110% of ``aly_qr`` and, with NR at G = 12, 1.12 beats per cycle of the read port"
 
 The measured latencies are given in ``README.rst``, Measured results.
 

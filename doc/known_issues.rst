@@ -14,11 +14,11 @@ on many memory wait-state patterns (``+pattern=N``).
    :header: "item", "reason", "best figure"
    :widths: 25, 50, 25
 
-   "``dfts_mixed_traffic`` seed 0 fails: LTE-A 4 × 1,200 DFT-spread and full-band CP-OFDM on air together, G = 2", "Reads and input credit are in job order (design review R19), and the pair needs 0.894 beats per cycle, 99% of the read port at 10% wait states (R24).", "CP-OFDM up to 10,351 cycles against 3,000 over 50 patterns, in the sixth of the run's six NR symbol periods; the worst grows by about 1,600 cycles a period from the third on. DFT-spread up to 17,184"
-   "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 2", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 28,052 cycles, DFT-spread 38,282"
-   "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 8,429 cycles, DFT-spread 18,656"
-   "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM up to 3,713 cycles against 3,000 over 50 patterns"
-   "``dfts_nr_then_cp_target2`` seeds 0 to 3 fail: three full-band CP-OFDM symbols at G = 2 after an NR 1 × 3,240 DFT-spread symbol, records credited in pieces of 32", "The cause of ``dfts_mixed_traffic`` seed 6 (above). The second CP-OFDM symbol misses on every pattern.", "CP-OFDM up to 3,748 cycles against 3,000 over patterns 0 to 149 of each seed, DFT-spread up to 16,362"
+   "``dfts_mixed_traffic`` seed 0 fails: LTE-A 4 × 1,200 DFT-spread at G = 12 and full-band CP-OFDM at G = 2 on air together", "Reads and input credit are in job order (design review R19), and the pair needs 0.894 beats per cycle, 99% of the read port at 10% wait states (R24).", "CP-OFDM up to 10,351 cycles against 3,000 over 50 patterns, in the sixth of the run's six NR symbol periods; the worst grows by about 1,600 cycles a period from the third on. DFT-spread up to 17,184"
+   "``dfts_mixed_traffic`` seed 2 fails: NR 1 × 3,240 DFT-spread at G = 12 and full-band CP-OFDM at G = 2 on air together", "Job order (R19), and the pair needs 110% of ``aly_qr``, 1.12 read beats per cycle (R21) and 110% of ``aly_mmse`` (R24), so both modes fall behind every symbol.", "CP-OFDM 28,052 cycles, DFT-spread 38,282"
+   "``dfts_mixed_traffic`` seed 3 fails: NR 1 × 3,240 DFT-spread and full-band CP-OFDM on air together, both at G = 12", "Job order (R19), and the pair needs 110% of ``aly_mmse``, which takes one RE item every two cycles at any G (R24).", "CP-OFDM 8,429 cycles, DFT-spread 18,656"
+   "``dfts_mixed_traffic`` seed 6 fails: four full-band CP-OFDM symbols at G = 2 right after an NR 1 × 3,240 DFT-spread symbol at G = 12", "``aly_qr`` needs 3 cycles per RE at G = 2, which leaves little slack once the 3,240 DFT-spread items have passed the merges at one per cycle, and the skid buffers of the K-best path add 3 cycles per item.", "CP-OFDM up to 3,713 cycles against 3,000 over 50 patterns"
+   "``dfts_nr_then_cp_target2`` seeds 0 to 3 fail: three full-band CP-OFDM symbols at G = 2 after an NR 1 × 3,240 DFT-spread symbol at G = 2, records credited in pieces of 32", "The cause of ``dfts_mixed_traffic`` seed 6 (above). The second CP-OFDM symbol misses on every pattern.", "CP-OFDM up to 3,748 cycles against 3,000 over patterns 0 to 149 of each seed, DFT-spread up to 16,362"
    "target 2 for a DFT-spread symbol beside a CP-OFDM carrier", "A ready DFT-spread symbol can wait for one whole CP-OFDM segment at the merges (R20). Ending a segment at a channel group needs a second group-result FIFO in ``aly_qr``.", "LTE-A 4 × 1,200 can take about 20,690 cycles against 20,000 (computed, R20)"
    "place and route (``make pnr``) fails", "The detailed router keeps every worker of a batch, with its rule checker, until the batch ends, about 0.45 MB per synthesized cell on ASAP7 (``implementation.rst``, Router memory). Every unit from ``aly_wr`` up needs more than the 7 GB of one run and, from the small ``aly_llr`` up, more than a 24 GB machine. The dispatchers were not routed for lack of time, and no unit was routed at reduced size.", "``aly_pm`` and ``aly_cfg`` of both builds and the K-best collector of both builds pass at both corners"
    "small ``aly_rd`` misses setup after placement", "The worst path runs from the read pointer of the RE output FIFO through its read mux to ``rd_re_item``. Registering the item after the FIFO, as ``aly_lin`` does, would remove it.", "−24.7 ps at the slow corner (bf3308f)"

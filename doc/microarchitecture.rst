@@ -382,33 +382,35 @@ arrives. ``aly_qr`` sets the CP-OFDM rate, max(2G + 1, 6) cycles per group
    * - beside a full-band NR CP-OFDM carrier (4 × 3,276, 11,893 cycles per symbol)
      - ``aly_qr`` load per LTE-A symbol time (23,786 cycles)
      - CP-OFDM backlog left at the symbol's last RE
-   * - LTE-A 4 × 1,200, G = 2
+   * - LTE-A 4 × 1,200 at any G, CP-OFDM at G = 2
      - 2 · 9,828 + 2,400 = 22,056 cycles (93 %)
      - at most 2,400 − 2,065 = 335 cycles
-   * - LTE-A 4 × 1,200, G = 12
+   * - LTE-A 4 × 1,200 at any G, CP-OFDM at G = 12
      - 2 · 6,825 + 2,400 = 16,050 cycles (67 %)
      - none
-   * - NR 1 × 3,240 linear, G = 2
+   * - NR 1 × 3,240 linear at any G, CP-OFDM at G = 2
      - 9,828 + 3,240 = 13,068 cycles per NR symbol (110 %)
      - grows by about 1,175 cycles every symbol
 
-The last case is beyond the rate of ``aly_qr`` and also beyond the read
-port (about 1.12 beats per cycle), so target 2 is not met for it. The
-table counts ``aly_qr`` alone. ``aly_mmse`` takes one RE item every two
-cycles in either mode, so NR 1 × 3,240 beside the full-band carrier needs
-0.275 + 0.272 = 0.548 items per cycle, 110% of its rate, at any G. LTE-A
-4 × 1,200 beside the full-band carrier at G = 2 needs 0.826 + 0.067 = 0.894
-beats per cycle of the read port, 99% of the 0.9 it gives at 10% wait
-states, so the backlog that a DFT-spread segment leaves at the reader is
-never worked off, whatever the table gives for ``aly_qr`` (design-review
-finding R24). These cases are
-listed in ``known_issues.rst``, as is the DFT-spread wait of one CP-OFDM
-symbol, which can take an LTE-A symbol to about 8,800 + 11,893 cycles,
-past the 20,000 cycles that target 2 gives the DFT-spread mode alone.
-Ending a CP-OFDM segment at a channel group would shorten that wait, but
-``aly_qr`` takes channel groups ahead of their REs into one result queue,
-so the merges cannot stop between groups without a result queue per job in
-``aly_qr``.
+``aly_qr`` rotates a DFT-spread symbol with one channel group, so its
+DFT-spread load does not depend on that carrier's G. The last case is
+beyond the rate of ``aly_qr`` and also beyond the read port (about 1.12
+beats per cycle with the NR carrier at G = 12), so target 2 is not met for
+it. The table counts ``aly_qr`` alone. ``aly_mmse`` takes one RE item every
+two cycles in either mode, so NR 1 × 3,240 beside the full-band carrier
+needs 0.275 + 0.272 = 0.548 items per cycle, 110% of its rate, at any G.
+LTE-A 4 × 1,200 at G = 12 beside the full-band carrier at G = 2 needs
+0.826 + 0.067 = 0.894 beats per cycle of the read port, 99% of the 0.9 it
+gives at 10% wait states (0.826 + 0.151 = 0.977 with LTE-A at G = 2 too),
+so the backlog that a DFT-spread segment leaves at the reader is never
+worked off, whatever the table gives for ``aly_qr`` (design-review finding
+R24). These cases are listed in ``known_issues.rst``, as is the DFT-spread
+wait of one CP-OFDM symbol, which can take an LTE-A symbol to about
+8,800 + 11,893 cycles, past the 20,000 cycles that target 2 gives the
+DFT-spread mode alone. Ending a CP-OFDM segment at a channel group would
+shorten that wait, but ``aly_qr`` takes channel groups ahead of their REs
+into one result queue, so the merges cannot stop between groups without a
+result queue per job in ``aly_qr``.
 
 Two carriers on air at the same time meet a further limit in ``aly_rd``,
 which reads jobs and takes input credit in job order
@@ -420,48 +422,18 @@ Each decision takes one cycle. ``aly_qr`` receives the channel groups of a
 segment only after the decision, so the first RE of every segment also
 waits for the decomposition of its group.
 
-The top-level test ``dfts_mixed_traffic`` runs an NR CP-OFDM symbol (4
-layers, 273 PRBs, 256-QAM, K = 8, both engines) that arrives at air rate
-right after an LTE-A DFT-spread symbol (4 layers × 1,200 subcarriers,
-64-QAM) and fails when the CP-OFDM symbol's last LLR is acknowledged more
-than 3,000 cycles after its last RE arrived. Seeds 4 to 7 queue one
-DFT-spread symbol and then four CP-OFDM symbols, one job per symbol, at air
-rate with 10 % memory wait states. Latency is counted from a symbol's last
-RE to the write response of its last LLR.
-
-.. list-table::
-   :header-rows: 1
-
-   * - seed
-     - DFT-spread symbol
-     - G
-     - CP-OFDM worst
-     - DFT-spread
-   * - 4
-     - LTE-A 4 × 1,200
-     - 2
-     - 2,030
-     - 14,827
-   * - 5
-     - LTE-A 4 × 1,200
-     - 12
-     - 356
-     - 14,814
-   * - 6
-     - NR 1 × 3,240
-     - 2
-     - 3,598
-     - 16,300
-   * - 7
-     - NR 1 × 3,240
-     - 12
-     - 513
-     - 16,305
-
-All figures are cycles, measured at commit 88c970c. Seed 6 misses the
-3,000-cycle bound by 598 cycles, and it is a listed known failure. The worst CP-OFDM symbol is the one that the
-DFT-spread symbol was placed in front of. Seeds 0 to 3 run the two
-carriers on air together and fail on the reader limit above.
+The top-level test ``dfts_mixed_traffic`` runs full-band NR CP-OFDM
+symbols (4 layers, 273 PRBs, 256-QAM, K = 8, both engines, G = 2 or 12)
+beside a DFT-spread carrier at G = 12 (LTE-A 4 × 1,200 at 64-QAM or NR
+1 × 3,240 at 256-QAM), one job per symbol at air rate with 10% memory wait
+states. Seeds 4 to 7 queue one DFT-spread symbol and then four CP-OFDM
+symbols, and seeds 0 to 3 run the two carriers on air together. Latency is
+counted from a symbol's last RE to the write response of its last LLR, and
+the figures are in ``verification.rst``, Results. After a DFT-spread symbol
+the worst CP-OFDM symbol is the one that the DFT-spread symbol was placed
+in front of, and only CP-OFDM at G = 2 after NR 1 × 3,240 (seed 6) misses
+the 3,000-cycle bound. Seeds 0 to 3 fail on the limits above, except
+seed 1.
 
 Clock gating
 ------------

@@ -496,8 +496,8 @@ These run on the large build only.
    "``dfts_scaling``", "one job per mode and layer count (1 and 4) written at 2^0, 2^−3, 2^2 and 2^5 (RE_EXP and CH_EXP shifted by the power, NOISE_EXP by twice it, NOISE_FLOOR far below every noise variance); every scaled job's LLR bytes must equal those of its unscaled twin, in both modes", "1", "C3"
    "``dfts_abort``", "three rounds of a 4 × 600 or 1 × 3,240 DFT-spread job with jobs of both modes behind it, aborted once 10% to 90% of a symbol's records have been read: ABORTED records and prefixes, dropped jobs without writes, ABORT_DONE; then a DFT-spread and a CP-OFDM job checked against the model. At least one job of the three rounds must end ABORTED", "1 2", "R8"
    "``dfts_reset_traffic``", "reset while 10% to 90% of the first symbol of a 4 × 1,200 or 1 × 3,240 job has been read, registers back at reset, no write to old buffers from the cycle ``rst_n`` falls, then DFT-spread and CP-OFDM jobs checked", "1 2", "R10"
-   "``dfts_mixed_traffic``", "target 2 in mixed traffic: a full-band NR CP-OFDM carrier (4 × 3,276, 256-QAM, G = 2 on even seeds, G = 12 on odd seeds) beside an LTE-A DFT-spread carrier (4 × 1,200, 64-QAM, seeds 0, 1, 4, 5) or an NR one (1 × 3,240, 256-QAM, seeds 2, 3, 6, 7), both engines at K = 8, 10% wait states. Seeds 0 to 3 put both carriers on air together for six NR symbol periods, the DFT-spread one starting half an NR symbol later. Seeds 4 to 7 send one DFT-spread symbol and then four CP-OFDM symbols at air rate, so the DFT-spread input is complete before the CP-OFDM symbols arrive. Every symbol is one paced job, the ring holds the jobs in the order in which their last RE arrives, and records are credited in ring order once they have arrived, so that no RE beat is read before its record is on air. Fails if any CP-OFDM symbol's last LLR byte is acknowledged more than 3,000 cycles, or any DFT-spread symbol's more than 20,000 cycles, after the air arrival of its last RE", "0 to 7", "R16, R19, R20, R21"
-   "``dfts_nr_then_cp_target2``", "target 2 for CP-OFDM symbols after an NR DFT-spread symbol, with the memory timing of a base station: one DFT-spread job (1 × 3,240, 64-QAM) and then three CP-OFDM jobs (4 × 3,276, 64-QAM), each one paced symbol at K = 8 and G = 2, all queued before the first record arrives. ENGINE_MODE is 2, and the memory has 10% wait states, read latencies of 4 to 12 cycles and B latencies of 2 to 8. The records of each symbol arrive evenly over one NR symbol period, the DFT-spread symbol first, and are credited in pieces of 32. Every record and LLR byte is checked against the model. Fails if any CP-OFDM symbol's last LLR byte is acknowledged more than 3,000 cycles, or the DFT-spread symbol's more than 20,000 cycles, after the air arrival of its last RE. The worst figure of a symbol is the largest over ``+pattern=0`` to ``+pattern=49`` on each of seeds 0 to 3, 200 runs", "0 to 3", "R2, R21"
+   "``dfts_mixed_traffic``", "target 2 in mixed traffic: a full-band NR CP-OFDM carrier (4 × 3,276, 256-QAM, G = 2 on even seeds, G = 12 on odd seeds) beside an LTE-A DFT-spread carrier (4 × 1,200, 64-QAM, seeds 0, 1, 4, 5) or an NR one (1 × 3,240, 256-QAM, seeds 2, 3, 6, 7) at G = 12 on every seed, both engines at K = 8, 10% wait states. Seeds 0 to 3 put both carriers on air together for six NR symbol periods, the DFT-spread one starting half an NR symbol later. Seeds 4 to 7 send one DFT-spread symbol and then four CP-OFDM symbols at air rate, so the DFT-spread input is complete before the CP-OFDM symbols arrive. Every symbol is one paced job, the ring holds the jobs in the order in which their last RE arrives, and records are credited in ring order once they have arrived, so that no RE beat is read before its record is on air. Fails if any CP-OFDM symbol's last LLR byte is acknowledged more than 3,000 cycles, or any DFT-spread symbol's more than 20,000 cycles, after the air arrival of its last RE", "0 to 7", "R16, R19, R20, R21"
+   "``dfts_nr_then_cp_target2``", "target 2 for CP-OFDM symbols after an NR DFT-spread symbol, with the memory timing of a base station: one DFT-spread job (1 × 3,240, 64-QAM) and then three CP-OFDM jobs (4 × 3,276, 64-QAM), each one paced symbol at K = 8 and G = 2 (both carriers), all queued before the first record arrives. ENGINE_MODE is 2, and the memory has 10% wait states, read latencies of 4 to 12 cycles and B latencies of 2 to 8. The records of each symbol arrive evenly over one NR symbol period, the DFT-spread symbol first, and are credited in pieces of 32. Every record and LLR byte is checked against the model. Fails if any CP-OFDM symbol's last LLR byte is acknowledged more than 3,000 cycles, or the DFT-spread symbol's more than 20,000 cycles, after the air arrival of its last RE. The worst figure of a symbol is the largest over ``+pattern=0`` to ``+pattern=49`` on each of seeds 0 to 3, 200 runs", "0 to 3", "R2, R21"
    "``dfts_perf_target2``", "target 2 in DFT-spread mode: one paced LTE-A subframe of 4 × 1,200 at 64-QAM (even seed) or one NR slot of 1 × 3,240 at 256-QAM (odd seed), 12 data symbols, both engines at K = 8, 10% wait states, RE beats accepted within 128 beats of their arrival; fails if the B response of any symbol's last LLR byte comes more than 20,000 cycles after the air arrival of its last RE", "0 1", "R2, R4, R9"
    "``dfts_abort_busy``", "four rounds of a long K = 16 DFT-spread job (4 × 600 or 4 × 1,200) and a long CP-OFDM job in either order, with short jobs of both modes behind them. PM_IDLE is 1, and the abort waits until both long jobs have started and one PM_STATUS read shows DFTS_ON and the gates of both engines, aly_idft and aly_white open. Half the aborts follow a write of ENGINE_MODE 1. Then the checks of ``job_abort``, PM_STATUS settled (DFTS_ON and QUIESCE clear, the pair's gates closed, the engine count of the mode) and a job of each mode checked. At least one job of the four rounds must end ABORTED", "1 2", "R8"
    "``dfts_reset_quiesce``", "a short DFT-spread job ahead of a long CP-OFDM job. The first round reads PM_STATUS back to back after the B response of the DFT-spread record and finds where DFTS_ON falls. The later rounds reset from 4 cycles before to 3 after that point, while the pair quiesces and the CP-OFDM job still runs. PM_STATUS is read from the first edge after reset, then the pair must read off with its gates closed, the ring and contexts at reset, and jobs of both modes are checked", "1 2", "R10"
@@ -875,21 +875,21 @@ so ENGINE_MODE 0 feeds one engine and the other stays gated.
 .. csv-table:: ``dfts_mixed_traffic``, worst latency in cycles, ``make test`` (``.ci/run`` of commit 9caa482)
    :header: "seed", "traffic", "CP-OFDM worst (limit 3,000)", "DFT-spread worst (limit 20,000)", "result"
 
-   0, "together, LTE-A 4 × 1,200, G = 2", "10,180", "17,023", "fails, known issue"
-   1, "together, LTE-A 4 × 1,200, G = 12", "1,401", "9,925", "pass"
-   2, "together, NR 1 × 3,240, G = 2", "28,052", "38,282", "fails, known issue"
-   3, "together, NR 1 × 3,240, G = 12", "8,429", "18,656", "fails, known issue"
-   4, "after a DFT-spread symbol, LTE-A, G = 2", "2,049", "14,826", "pass"
-   5, "after a DFT-spread symbol, LTE-A, G = 12", 366, "14,829", "pass"
-   6, "after a DFT-spread symbol, NR 1 × 3,240, G = 2", "3,677", "16,298", "fails, known issue"
-   7, "after a DFT-spread symbol, NR 1 × 3,240, G = 12", 364, "16,298", "pass"
+   0, "together, CP-OFDM at G = 2, LTE-A 4 × 1,200 at G = 12", "10,180", "17,023", "fails, known issue"
+   1, "together, CP-OFDM and LTE-A 4 × 1,200 both at G = 12", "1,401", "9,925", "pass"
+   2, "together, CP-OFDM at G = 2, NR 1 × 3,240 at G = 12", "28,052", "38,282", "fails, known issue"
+   3, "together, CP-OFDM and NR 1 × 3,240 both at G = 12", "8,429", "18,656", "fails, known issue"
+   4, "CP-OFDM at G = 2 after LTE-A 4 × 1,200 at G = 12", "2,049", "14,826", "pass"
+   5, "CP-OFDM at G = 12 after LTE-A 4 × 1,200 at G = 12", 366, "14,829", "pass"
+   6, "CP-OFDM at G = 2 after NR 1 × 3,240 at G = 12", "3,677", "16,298", "fails, known issue"
+   7, "CP-OFDM at G = 12 after NR 1 × 3,240 at G = 12", 364, "16,298", "pass"
 
 Seeds 0 to 3 run a full-band NR CP-OFDM carrier beside a DFT-spread carrier
 whose symbols overlap, one job per symbol in the order the symbols end.
 Seeds 0, 2 and 3 fail because reads and input credit are in job order
 (R19) and the load exceeds the rate of ``aly_mmse``, ``aly_qr`` or the read
-port (R21, R24). Seed 6 misses by 677 cycles, the CP-OFDM symbol right
-after an NR 1 × 3,240 DFT-spread symbol at G = 2.
+port (R21, R24). Seed 6 misses by 677 cycles, the CP-OFDM symbol at G = 2
+right after an NR 1 × 3,240 DFT-spread symbol at G = 12.
 
 .. csv-table:: Worst latency over memory wait-state patterns, the same tests with ``+pattern=N``, RTL of 9caa482
    :header: "test", "patterns", "CP-OFDM worst (limit 3,000)", "DFT-spread worst (limit 20,000)"

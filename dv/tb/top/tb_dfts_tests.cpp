@@ -739,16 +739,16 @@ const uint64_t CP_LATENCY_BUDGET = 3000;
 
 // Target 2 in mixed traffic: a full-band NR CP-OFDM carrier (4 x 3,276,
 // 256-QAM) beside a DFT-spread carrier, LTE-A 4 x 1,200 at 64-QAM (seed bit
-// 1 clear) or NR 1 x 3,240 at 256-QAM (seed bit 1 set), both engines at
-// K = 8. An odd seed runs the CP-OFDM carrier at G = 12, an even seed at
-// G = 2. Seeds 0 to 3 put both carriers on air together for six NR symbol
-// periods, the DFT-spread one half an NR symbol later. Seeds 4 to 7 send one
-// DFT-spread symbol and then four CP-OFDM symbols, so the DFT-spread job's
-// input is complete when the CP-OFDM symbols arrive. Every symbol is one
-// paced job and the ring holds the jobs in the order in which their last RE
-// arrives. Every CP-OFDM symbol must have its last LLR acknowledged within
-// 3,000 cycles of its last RE's arrival, and every DFT-spread symbol within
-// 20,000.
+// 1 clear) or NR 1 x 3,240 at 256-QAM (seed bit 1 set), always at G = 12,
+// both engines at K = 8. An odd seed runs the CP-OFDM carrier at G = 12,
+// an even seed at G = 2. Seeds 0 to 3 put both carriers on air together
+// for six NR symbol periods, the DFT-spread one half an NR symbol later.
+// Seeds 4 to 7 send one DFT-spread symbol and then four CP-OFDM symbols, so
+// the DFT-spread job's input is complete when the CP-OFDM symbols arrive.
+// Every symbol is one paced job and the ring holds the jobs in the order in
+// which their last RE arrives. Every CP-OFDM symbol must have its last LLR
+// acknowledged within 3,000 cycles of its last RE's arrival, and every
+// DFT-spread symbol within 20,000.
 void test_dfts_mixed_traffic(Tb& tb) {
   start_dfts_test(tb);
   tb.check(tb.build.layers == 4 && tb.build.engines == 2 && tb.build.kbest_max == 16,
@@ -862,14 +862,15 @@ void test_dfts_mixed_traffic(Tb& tb) {
   }
   const bool cp_met = worst[0] <= CP_LATENCY_BUDGET;
   const bool dfts_met = worst[1] <= DFTS_LATENCY_BUDGET;
-  printf("RESULT target 2, mixed traffic, %s, CP-OFDM 4 x 3,276 G = %d, %s, %d%% wait states: "
-         "CP-OFDM worst %llu (symbol %d) against %llu (%s); DFT-spread worst %llu (symbol %d) "
-         "against %llu (%s)\n",
+  printf("RESULT target 2, mixed traffic, %s, CP-OFDM 4 x 3,276 G = %d, %s G = %d, "
+         "%d%% wait states: CP-OFDM worst %llu (symbol %d) against %llu (%s); DFT-spread worst "
+         "%llu (symbol %d) against %llu (%s)\n",
          overlap ? "carriers together" : "after a DFT-spread symbol", wide ? 12 : 2,
-         nr ? "NR 1 x 3,240" : "LTE-A 4 x 1,200", tb.mem.wait_percent,
-         (unsigned long long)worst[0], worst_symbol[0], (unsigned long long)CP_LATENCY_BUDGET,
-         cp_met ? "met" : "MISSED", (unsigned long long)worst[1], worst_symbol[1],
-         (unsigned long long)DFTS_LATENCY_BUDGET, dfts_met ? "met" : "MISSED");
+         nr ? "NR 1 x 3,240" : "LTE-A 4 x 1,200", gran_size(first_of(true)->spec.gran),
+         tb.mem.wait_percent, (unsigned long long)worst[0], worst_symbol[0],
+         (unsigned long long)CP_LATENCY_BUDGET, cp_met ? "met" : "MISSED",
+         (unsigned long long)worst[1], worst_symbol[1], (unsigned long long)DFTS_LATENCY_BUDGET,
+         dfts_met ? "met" : "MISSED");
   fflush(stdout);
   report(tb, driver);
   ++tb.checks;
