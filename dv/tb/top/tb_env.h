@@ -255,6 +255,7 @@ struct Options {
   uint64_t budget = 2000000;
   int wait_percent = -1;  // overrides a measurement's wait states
   int64_t pattern = -1;   // seeds the memory timing apart from the test
+  int rate_percent = 100; // scales the rate that perf_rate_ tests require
   bool verbose = false;
 };
 

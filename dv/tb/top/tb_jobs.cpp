@@ -338,10 +338,22 @@ Driver::Driver(Tb& tb, uint32_t base)
         (void)beats;
         (void)resp;
         (void)cycle;
-        if (address >= comp_base && address < comp_base + 64 * 32)
-          ++record_acks;
+        if (in_ring(address)) ++record_acks;
       });
   tb.mem.input_owner = this;
+}
+
+const Job* Driver::llr_owner(uint32_t address, bool whole_beats) const {
+  for (const Job& job : pending) {
+    if (job.invalid_field) continue;
+    for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
+      const uint32_t base = job.desc[ALY_DESC_LLR_BASE0 + c];
+      const uint32_t bytes = llr_stream_bytes(job.spec, c);
+      if (address >= base && address - base < (whole_beats ? (bytes + 31) & ~31u : bytes))
+        return &job;
+    }
+  }
+  return nullptr;
 }
 
 // A driver made inside the scope of another hands the check back to it.
@@ -350,7 +362,7 @@ Driver::~Driver() {
 }
 
 void Driver::beat_written(uint32_t beat, uint32_t strobe, uint64_t cycle) {
-  if (!strobe || beat < comp_base || beat - comp_base >= 64 * 32) return;
+  if (!strobe || !in_ring(beat)) return;
 
   // Records come in job order, so the oldest job without a record that
   // owns this slot is the one.
@@ -382,8 +394,8 @@ bool Driver::in_flight(uint32_t address) const {
 }
 
 void Driver::start(bool enable) {
-  tb_.mem.fill(comp_base, 64 * 32, 0xEE);
-  tb_.mem.allow_writes(comp_base, 64 * 32, false);
+  tb_.mem.fill(comp_base, ALY_RING_ENTRIES * 32, 0xEE);
+  tb_.mem.allow_writes(comp_base, ALY_RING_ENTRIES * 32, false);
   tb_.axil.wr(ALY_REG_COMP_BASE, comp_base);
   tb_.axil.wr(ALY_REG_IRQ_ENABLE, ALY_IRQ_DONE | ALY_IRQ_ERROR |
                                       ALY_IRQ_ABORT_DONE | ALY_IRQ_RING_ERROR |

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "aly_model.h"
+#include "aly_regs.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -117,6 +118,14 @@ class Driver : public InputOwner {
 
   // expected record and LLRs for a job
   void check_job(const Job& job, const uint32_t record[8]);
+
+  // whether an address lies in the completion ring
+  bool in_ring(uint32_t address) const {
+    return address >= comp_base && address - comp_base < ALY_RING_ENTRIES * 32;
+  }
+  // the pending job whose LLR streams hold an address, counting each stream
+  // to its end or, with whole_beats, to the end of its last 32-byte beat
+  const Job* llr_owner(uint32_t address, bool whole_beats = false) const;
 
   std::function<bool(uint32_t beat)> beat_error;
   std::function<void(const Job& job, const uint32_t record[8])> on_record;

@@ -112,6 +112,7 @@ void usage() {
           "usage: Valy_top +test=NAME [+seed=N] [+budget=CYCLES] "
           "[+wait=PERCENT] [+trace=VCD] [+verilator+rand+reset+2 +verilator+seed+N]\n");
   fprintf(stderr, "  +pattern=N seeds the memory's wait states and latencies apart from +seed\n");
+  fprintf(stderr, "  +rate_scale=PERCENT scales the rate that the perf_rate_ tests require\n");
   for (const auto& test : tests()) fprintf(stderr, "  %s\n", test.first.c_str());
 }
 
@@ -134,6 +135,7 @@ int main(int argc, char** argv) {
     else if (!strncmp(arg, "+budget=", 8)) options.budget = strtoull(arg + 8, nullptr, 0);
     else if (!strncmp(arg, "+wait=", 6)) options.wait_percent = atoi(arg + 6);
     else if (!strncmp(arg, "+pattern=", 9)) options.pattern = strtoll(arg + 9, nullptr, 0);
+    else if (!strncmp(arg, "+rate_scale=", 12)) options.rate_percent = atoi(arg + 12);
   }
   auto test = tests().find(options.test);
   if (test == tests().end()) {

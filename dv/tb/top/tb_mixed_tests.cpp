@@ -24,27 +24,16 @@ uint32_t job_llr_bytes(const Job& job) {
   return llr_stream_bytes(job.spec, 0) + (job.spec.two_cw ? llr_stream_bytes(job.spec, 1) : 0);
 }
 
-const Job* llr_owner(Driver& driver, uint32_t address) {
-  for (const Job& job : driver.pending) {
-    if (job.invalid_field) continue;
-    for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
-      const uint32_t base = job.desc[ALY_DESC_LLR_BASE0 + c];
-      if (address >= base && address - base < llr_stream_bytes(job.spec, c)) return &job;
-    }
-  }
-  return nullptr;
-}
-
 std::shared_ptr<Overtakes> watch_overtakes(Tb& tb, Driver& driver) {
   auto seen = std::make_shared<Overtakes>();
   tb.mem.write_beat_hooks.push_back([&driver, seen](uint32_t beat, uint32_t strobe, uint64_t) {
     if (!strobe) return;
     const uint32_t first = beat + __builtin_ctz(strobe);
-    const Job* job = llr_owner(driver, first);
+    const Job* job = driver.llr_owner(first);
     if (job) seen->strobed[job->seq] += __builtin_popcount(strobe);
   });
   tb.mem.write_address_hooks.push_back([&driver, seen](uint32_t address, int, uint64_t) {
-    const Job* job = llr_owner(driver, address);
+    const Job* job = driver.llr_owner(address);
     if (!job || job->spec.dfts) return;
     for (const Job& older : driver.pending) {
       if (older.seq >= job->seq || older.invalid_field || !older.spec.dfts) continue;

@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cmath>
-#include <cstdlib>
 
 #include "aly_regs.h"
 #include "tb_jobs.h"
@@ -403,16 +402,6 @@ int rate_gran(uint64_t seed) {
   }
 }
 
-// +rate_scale=PERCENT scales the required figure, so a run can be made to
-// require a faster rate than the specification and shown to fail
-double rate_scale(Tb& tb) {
-  const char* match = tb.dut->contextp()->commandArgsPlusMatch("rate_scale=");
-  if (!match || !*match) return 1.0;
-  const int percent = atoi(match + 12);
-  tb.check(percent > 0, format("bad +rate_scale: %s", match));
-  return percent / 100.0;
-}
-
 // One unpaced CP-OFDM symbol of 60 PRB, every layer of the build at 16-QAM,
 // with no wait states, timed at the AW handshakes of its LLR bursts.
 void sustained_rate(Tb& tb, bool linear) {
@@ -453,7 +442,11 @@ void sustained_rate(Tb& tb, bool linear) {
     required = engine;
     slowest = "K-best engine";
   }
-  required *= rate_scale(tb);
+  // +rate_scale=PERCENT scales the required figure, so a run can be made to
+  // require a faster rate than the specification and shown to fail
+  tb.check(tb.options.rate_percent > 0,
+           format("bad +rate_scale: %d", tb.options.rate_percent));
+  required *= tb.options.rate_percent / 100.0;
 
   // REs complete at each LLR burst's AW handshake
   const int m = subcarriers(spec);

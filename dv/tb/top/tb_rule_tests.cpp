@@ -380,7 +380,7 @@ void test_rule_abort_credit(Tb& tb) {
   Allocator allocator(0x10000000u);
   uint64_t record_cycle = 0;
   tb.mem.write_resp_hooks.push_back([&](uint32_t address, int, int, uint64_t cycle) {
-    if (address >= driver.comp_base && address - driver.comp_base < 64 * 32) record_cycle = cycle;
+    if (driver.in_ring(address)) record_cycle = cycle;
   });
 
   // the edge on which a credit write takes effect, against its BVALID
@@ -1136,7 +1136,7 @@ void test_rule_irq_set_wins(Tb& tb) {
   Allocator allocator(0x10000000u);
   uint64_t event_cycle = 0;
   tb.mem.write_resp_hooks.push_back([&](uint32_t address, int, int, uint64_t cycle) {
-    if (address >= driver.comp_base && address - driver.comp_base < 64 * 32) event_cycle = cycle;
+    if (driver.in_ring(address)) event_cycle = cycle;
   });
 
   // ERROR with the record of an INVALID job
@@ -1903,35 +1903,20 @@ struct RecordWatch {
   std::vector<RecordWait> waits;
 };
 
-const Job* llr_job(Driver& driver, uint32_t address) {
-  for (const Job& job : driver.pending) {
-    if (job.invalid_field) continue;
-    for (int c = 0; c < (job.spec.two_cw ? 2 : 1); ++c) {
-      const uint32_t base = job.desc[ALY_DESC_LLR_BASE0 + c];
-      if (address >= base && address - base < ((llr_stream_bytes(job.spec, c) + 31) & ~31u))
-        return &job;
-    }
-  }
-  return nullptr;
-}
-
 // Time every record AW against the job's last LLR B response and the
 // previous record. A wait past the bound is reported and the run goes on,
 // so that every job's wait is printed.
 std::shared_ptr<RecordWatch> watch_record_waits(Tb& tb, Driver& driver) {
   auto watch = std::make_shared<RecordWatch>();
-  auto in_ring = [&driver](uint32_t address) {
-    return address >= driver.comp_base && address - driver.comp_base < 64 * 32;
-  };
 
   tb.mem.write_address_hooks.push_back(
-      [&driver, watch, in_ring](uint32_t address, int beats, uint64_t cycle) {
+      [&driver, watch](uint32_t address, int beats, uint64_t cycle) {
         watch->taken_cycle = cycle;
-        if (in_ring(address)) {
+        if (driver.in_ring(address)) {
           for (int i = 0; i < beats; ++i) watch->record_taken[watch->records_taken++] = cycle;
           return;
         }
-        const Job* job = llr_job(driver, address);
+        const Job* job = driver.llr_owner(address, true);
         if (!job) return;
         watch->last_burst[job->seq] = cycle;
         watch->bursts.emplace_back(cycle, job->seq);
@@ -1939,18 +1924,18 @@ std::shared_ptr<RecordWatch> watch_record_waits(Tb& tb, Driver& driver) {
       });
 
   tb.mem.write_resp_hooks.push_back(
-      [&driver, watch, in_ring](uint32_t address, int, int, uint64_t cycle) {
-        if (in_ring(address)) return;
-        const Job* job = llr_job(driver, address);
+      [&driver, watch](uint32_t address, int, int, uint64_t cycle) {
+        if (driver.in_ring(address)) return;
+        const Job* job = driver.llr_owner(address, true);
         if (job) watch->last_response[job->seq] = cycle;
       });
 
   // find the first cycle of every record AW
-  tb.cycle_hooks.push_back([&tb, &driver, watch, in_ring] {
+  tb.cycle_hooks.push_back([&tb, &driver, watch] {
     const bool valid = tb.dut->m_axi_awvalid;
     const bool fresh = valid && (!watch->valid_before || watch->taken_cycle == tb.cycle - 1);
     watch->valid_before = valid;
-    if (!fresh || !in_ring(tb.dut->m_axi_awaddr)) return;
+    if (!fresh || !driver.in_ring(tb.dut->m_axi_awaddr)) return;
 
     RecordWait wait;
     wait.seq = watch->records_raised++;

@@ -105,14 +105,11 @@ void watch_write_order(Tb& tb, Driver& driver) {
     }
     return nullptr;
   };
-  auto in_ring = [&driver](uint32_t address) {
-    return address >= driver.comp_base && address - driver.comp_base < 64 * 32;
-  };
 
   tb.mem.write_address_hooks.push_back(
-      [&tb, &driver, state, stream_of, in_ring](uint32_t address, int beats, uint64_t) {
+      [&tb, &driver, state, stream_of](uint32_t address, int beats, uint64_t) {
         uint32_t base = 0, bytes = 0;
-        if (!in_ring(address)) {
+        if (!driver.in_ring(address)) {
           const Job* job = stream_of(address, &base, &bytes);
           if (!job) return;
           const int mode = job->spec.dfts ? 1 : 0;
@@ -185,8 +182,8 @@ void watch_write_order(Tb& tb, Driver& driver) {
       });
 
   tb.mem.write_resp_hooks.push_back(
-      [state, stream_of, in_ring](uint32_t address, int, int, uint64_t) {
-        if (in_ring(address)) return;
+      [&driver, state, stream_of](uint32_t address, int, int, uint64_t) {
+        if (driver.in_ring(address)) return;
         uint32_t base = 0, bytes = 0;
         const Job* job = stream_of(address, &base, &bytes);
         if (job) --state->outstanding[job->seq];
@@ -559,7 +556,7 @@ void test_job_error_mix(Tb& tb) {
   };
   driver.beat_error = [read_errors](uint32_t beat) { return read_errors->count(beat) != 0; };
   tb.mem.write_resp = [&tb, &driver, write_ranges, record_errors](uint32_t address) {
-    if (address >= driver.comp_base && address - driver.comp_base < 64 * 32)
+    if (driver.in_ring(address))
       return record_errors->count((address - driver.comp_base) / 32) ? (tb.chance(50) ? 2 : 3)
                                                                       : 0;
     for (auto& range : *write_ranges)
